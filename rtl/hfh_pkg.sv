@@ -62,6 +62,13 @@ package hfh_pkg;
       port_beat_depth: 128
   };
 
+  // the make pnr build defines HFH_PNR
+`ifdef HFH_PNR
+  localparam hfh_cfg_t HFH_CFG = HFH_CFG_PNR;
+`else
+  localparam hfh_cfg_t HFH_CFG = HFH_CFG_FULL;
+`endif
+
   // field widths, sized for the full configuration
   localparam int unsigned PortW = 2;
   localparam int unsigned ChannelW = 6;
