@@ -97,7 +97,8 @@ package hfh_pkg;
   typedef enum logic [1:0] {
     LINE_A = 2'd0,
     LINE_B = 2'd1,
-    LINE_R = 2'd2
+    LINE_R = 2'd2,
+    LINE_BLOCK = 2'd3
   } hfh_line_e;
 
   // kind codes are host visible in the record length word
@@ -238,10 +239,11 @@ package hfh_pkg;
     DROP_MAC_ERROR   = 4'd7,
     DROP_DISABLED    = 4'd8,
     DROP_FRAME_SPLIT = 4'd9,
-    DROP_FRAME_COUNT = 4'd10
+    DROP_FRAME_COUNT = 4'd10,
+    DROP_OVERRUN     = 4'd11
   } hfh_drop_e;
 
-  localparam int unsigned NumDropReasons = 11;
+  localparam int unsigned NumDropReasons = 12;
 
   // MAC and recovery streams
   typedef struct packed {
@@ -311,6 +313,7 @@ package hfh_pkg;
     logic                 packet_mode;
     logic                 first_in_packet;
     logic                 last_in_packet;
+    logic                 delivery_drop;
   } hfh_item_t;
 
   // one item start or one data beat per cycle
@@ -337,6 +340,7 @@ package hfh_pkg;
   localparam int unsigned FlagFirstInPacket = 1;
   localparam int unsigned FlagLastInPacket = 2;
   localparam int unsigned FlagPacketMode = 3;
+  localparam int unsigned FlagDeliveryDrop = 4;
 
   // AXI4 write master
   localparam int unsigned AxiIdW = 5;
