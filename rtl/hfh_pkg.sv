@@ -418,7 +418,7 @@ package hfh_pkg;
   function automatic logic [16:0] record_bytes(input logic [LengthW-1:0] payload);
     logic [16:0] raw;
     raw = 17'(payload) + 17'(RecordHeaderBytes) + 17'd7;
-    return {raw[16:3], 3'b000};
+    return raw & ~17'd7;
   endfunction
 
 endpackage

@@ -1,0 +1,147 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+SEED ?= 1
+BUILD_TIMEOUT ?= 900
+RUN_TIMEOUT ?= 600
+
+SHIPPED := full pnr
+SV_SOURCES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+
+TEST_DIRS := $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f dv/top/*/files.f))
+TESTS := $(notdir $(TEST_DIRS))
+ifneq ($(words $(TESTS)),$(words $(sort $(TESTS))))
+  $(error a test name is used under both dv/unit and dv/top)
+endif
+
+VERILATE := verilator --binary --timing --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -O1 -j 2
+
+# slang lists the modules that nothing instantiates, and each of them is checked as a top
+list_tops = sed -n '/^Top level design units:/,/^$$/s/^ \+//p'
+
+# a module named in syn/latch_waivers.txt, followed by the reason, may hold latches
+LATCH_WAIVERS := $(wildcard syn/latch_waivers.txt)
+LATCH_WAIVED := $(foreach module,$(if $(LATCH_WAIVERS),$(shell sed -n \
+  's/^\([A-Za-z0-9_]\+\)[[:space:]]\+[^[:space:]].*/\1/p' $(LATCH_WAIVERS))),$(module)/* %d)
+
+# read_slang drives a variable that has no driver from a constant x through a buffer
+elab_script = read_slang -f $(1) --top $(2); hierarchy -check -top $(2); proc; \
+  select -assert-none t:\$$*latch* $(LATCH_WAIVED); flatten; check -assert; \
+  setundef -anyconst; select -assert-none t:\$$anyconst %co %co t:\$$buf %i %co:+[Y] w:* %i
+
+.PHONY: all lint format format-check test elab mutants mutants-ci model clean FORCE
+
+all: lint test elab
+
+# lint
+
+lint: format-check $(SHIPPED:%=lint-%)
+
+lint-%: rtl/hfh_%.f FORCE
+	@mkdir -p $(BUILD)/lint
+	@echo "slang $<"
+	@slang -f syn/slang.f -f $< | tee $(BUILD)/lint/$*.slang.log
+	@tops=$$($(list_tops) $(BUILD)/lint/$*.slang.log); \
+	if [ -z "$$tops" ]; then echo "lint $*: slang reported no top module" >&2; exit 1; fi; \
+	failed=0; \
+	for top in $$tops; do \
+	  echo "verilator lint $< $$top"; \
+	  verilator --lint-only --quiet -Wall syn/lint_waivers.vlt -f $< --top-module $$top || failed=1; \
+	done; \
+	exit $$failed
+
+format:
+	verible-verilog-format --inplace $(SV_SOURCES)
+
+format-check:
+	@echo "verible format check, $(words $(SV_SOURCES)) files"
+	@verible-verilog-format --verify --inplace $(SV_SOURCES)
+
+# elaboration
+
+elab: $(SHIPPED:%=elab-%)
+
+elab-%: rtl/hfh_%.f FORCE
+	@mkdir -p $(BUILD)/elab
+	@slang -f $< > $(BUILD)/elab/$*.slang.log || { cat $(BUILD)/elab/$*.slang.log; exit 1; }
+	@tops=$$($(list_tops) $(BUILD)/elab/$*.slang.log); \
+	if [ -z "$$tops" ]; then echo "elab $*: slang reported no top module" >&2; exit 1; fi; \
+	failed=0; \
+	for top in $$tops; do \
+	  log=$(BUILD)/elab/$*.$$top.log; \
+	  if yosys -q -l $$log -p "$(call elab_script,$<,$$top)"; then \
+	    echo "elab $< $$top: passed"; \
+	  else \
+	    echo "elab $< $$top: FAILED, see $$log" >&2; \
+	    failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# tests
+
+test:
+	@if [ -z "$(TESTS)" ]; then echo "no test found under dv/unit or dv/top" >&2; exit 1; fi
+	@rm -f $(TESTS:%=$(BUILD)/test/%/result)
+	@echo "test: $(words $(TESTS)) tests, $(JOBS) jobs"
+	@$(MAKE) --no-print-directory -j$(JOBS) $(TESTS:%=$(BUILD)/test/%/result)
+	@passed=0; failed=0; unexpected=0; \
+	for test in $(TESTS); do \
+	  result=$$(cat $(BUILD)/test/$$test/result); \
+	  reason=$$(if [ -f dv/known_failing.txt ]; then \
+	    sed -n "s/^$$test[[:space:]]\+//p" dv/known_failing.txt | head -n 1; fi); \
+	  if [ "$$result" = pass ]; then \
+	    passed=$$((passed + 1)); \
+	    printf 'PASS           %s%s\n' $$test "$${reason:+ (listed as known failing)}"; \
+	  elif [ -n "$$reason" ]; then \
+	    failed=$$((failed + 1)); \
+	    printf 'KNOWN FAILING  %s (%s): %s\n' $$test "$$result" "$$reason"; \
+	  else \
+	    failed=$$((failed + 1)); unexpected=$$((unexpected + 1)); \
+	    printf 'FAIL           %s (%s), see %s\n' $$test "$$result" $(BUILD)/test/$$test; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt; \
+	[ $$unexpected -eq 0 ]
+
+# result is pass, fail, no-build or time-out, and the test passes only on exit 0 with
+# TEST PASSED as the last line that is not one of the simulator's own "- " lines
+$(BUILD)/test/%/result: FORCE
+	@rm -f $@; mkdir -p $(@D)
+	@status=0; \
+	timeout -k 10 $(BUILD_TIMEOUT) $(VERILATE) --top-module tb_$* -Mdir $(@D) \
+	  -f $(firstword $(wildcard dv/unit/$*/files.f dv/top/$*/files.f)) \
+	  > $(@D)/build.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ]; then \
+	  echo no-build > $@; \
+	  exit 0; \
+	fi; \
+	timeout -k 10 $(RUN_TIMEOUT) $(@D)/Vtb_$* +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +seed=$(SEED) < /dev/null > $(@D)/run.log 2>&1 || status=$$?; \
+	last=$$(grep -v '^- ' $(@D)/run.log | tail -n 1 || true); \
+	if [ $$status -eq 124 ]; then echo time-out > $@; \
+	elif [ $$status -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then echo pass > $@; \
+	else echo fail > $@; fi
+
+# mutants
+
+mutants:
+	@bash dv/mutants/run.sh
+
+mutants-ci:
+	@bash dv/mutants/run.sh --ci
+
+# protocol models
+
+model:
+	@if [ ! -f dv/model/Makefile ]; then echo "make model: dv/model/Makefile does not exist" >&2; exit 1; fi
+	@$(MAKE) -C dv/model
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,147 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+root=$(pwd)
+table=dv/mutants/mutants.tsv
+ready=dv/mutants/units_ready.txt
+jobs=${JOBS:-$(nproc)}
+
+row_of() {
+  awk -F '\t' -v id="$1" '$1 == id' "$table"
+}
+
+# one row, applied to its own copy of rtl/ and run through the make test harness
+if [ "${1:-}" = --row ]; then
+  id=$2
+  IFS=$'\t' read -r _ _ _ file line old new _ test _ <<< "$(row_of "$id")"
+  dir=build/mutants/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  ln -s "$root/dv" "$dir/dv"
+  if [ -d include ]; then
+    ln -s "$root/include" "$dir/include"
+  fi
+
+  if ! OLD=$old NEW=$new awk -v target="$line" '
+    FNR == target {
+      match($0, /^[ \t]*/)
+      if (substr($0, RLENGTH + 1) != ENVIRON["OLD"]) exit 1
+      $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]
+      found = 1
+    }
+    { print }
+    END { if (!found) exit 1 }
+  ' "$file" > "$dir/mutated.sv"; then
+    echo line-gone > "$dir/outcome"
+    exit 0
+  fi
+  mv "$dir/mutated.sv" "$dir/$file"
+
+  if ! make --no-print-directory -C "$dir" -f "$root/Makefile" "build/test/$test/result" \
+    > "$dir/make.log" 2>&1; then
+    echo harness-error > "$dir/outcome"
+    exit 0
+  fi
+  case $(cat "$dir/build/test/$test/result") in
+    pass) echo survived ;;
+    fail) echo killed ;;
+    no-build) echo no-build ;;
+    time-out) echo time-out ;;
+    *) echo harness-error ;;
+  esac > "$dir/outcome"
+  exit 0
+fi
+
+ci=0
+if [ "${1:-}" = --ci ]; then
+  ci=1
+fi
+
+ready_units=$(awk '!/^#/ && NF >= 2 { print $1 }' "$ready")
+if [ $ci -eq 1 ] && [ -z "$ready_units" ]; then
+  echo "mutants: no unit is listed as ready in $ready, so no mutant was run"
+  exit 0
+fi
+
+ids=()
+while IFS=$'\t' read -r id unit _; do
+  [[ $id =~ ^M[0-9]+$ ]] || continue
+  if [ $ci -eq 0 ] || grep -qxF "$unit" <<< "$ready_units"; then
+    ids+=("$id")
+  fi
+done < "$table"
+
+# a ready unit joins with its share of rows, so a ready unit without rows is an error
+if [ $ci -eq 1 ]; then
+  for unit in $ready_units; do
+    if ! awk -F '\t' -v unit="$unit" '$2 == unit { found = 1 } END { exit !found }' "$table"; then
+      echo "mutants: unit $unit is ready but has no row in $table" >&2
+      exit 1
+    fi
+  done
+fi
+if [ ${#ids[@]} -eq 0 ]; then
+  echo "mutants: $table has no row yet, so no mutant was run"
+  exit 0
+fi
+
+waived=$(awk -F '\t' '$1 ~ /^M[0-9]+$/ && $10 ~ /^waived/' "$table" | wc -l)
+if [ "$waived" -gt 2 ]; then
+  echo "mutants: $waived rows are waived, and at most two may be" >&2
+  exit 1
+fi
+
+# every catching test must pass on the unchanged design first
+tests=$(for id in "${ids[@]}"; do row_of "$id" | cut -f 9; done | sort -u)
+baseline=build/mutants/baseline
+make --no-print-directory -j"$jobs" BUILD=$baseline \
+  $(for test in $tests; do echo "$baseline/test/$test/result"; done)
+for test in $tests; do
+  if [ "$(cat $baseline/test/$test/result)" != pass ]; then
+    echo "mutants: catching test $test does not pass on the design itself, see $baseline/test/$test" >&2
+    exit 1
+  fi
+done
+
+printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -n 1 bash "$0" --row || true
+
+killed=0
+survived=0
+other=0
+passed=0
+failed=0
+printf '%-5s %-9s %-8s %-28s %-10s %s\n' id unit class line operator outcome
+for id in "${ids[@]}"; do
+  IFS=$'\t' read -r _ unit class file line _ _ operator _ status <<< "$(row_of "$id")"
+  outcome=$(cat "build/mutants/$id/outcome" 2> /dev/null || echo harness-error)
+  case $outcome in
+    killed)
+      killed=$((killed + 1))
+      passed=$((passed + 1))
+      ;;
+    survived)
+      survived=$((survived + 1))
+      if [[ $status =~ ^(waived|equivalent) ]]; then
+        outcome="survived, $status"
+        passed=$((passed + 1))
+      else
+        failed=$((failed + 1))
+      fi
+      ;;
+    *)
+      other=$((other + 1))
+      failed=$((failed + 1))
+      ;;
+  esac
+  printf '%-5s %-9s %-8s %-28s %-10s %s\n' "$id" "$unit" "$class" "${file#rtl/}:$line" \
+    "$operator" "$outcome"
+done
+
+echo "$killed killed, $survived survived"
+if [ $other -gt 0 ]; then
+  echo "$other rows did not run to a verdict (no-build, time-out, line-gone or harness-error)"
+fi
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

@@ -1,0 +1,2 @@
+rtl/hfh_reset_sync.sv
+dv/unit/reset_sync/tb_reset_sync.sv

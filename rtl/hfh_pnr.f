@@ -1,0 +1,2 @@
++define+HFH_PNR
+-f rtl/hfh.f
