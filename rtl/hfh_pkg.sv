@@ -325,6 +325,195 @@ package hfh_pkg;
     logic [BeatW-1:0] data;
   } hfh_flit_t;
 
+  // lane limits
+  localparam int unsigned GapW = 2;
+  localparam int unsigned SlotW = 3;
+  localparam int unsigned SessionTimerSlot = 4;
+  localparam int unsigned ProvisionalDepth = 512;
+  localparam int unsigned ProvisionalW = 9;
+  localparam int unsigned SeqStatPorts = 4;
+
+  // where a held item or a committed piece goes
+  typedef enum logic [2:0] {
+    PLACE_PROVISIONAL = 3'd0,
+    PLACE_DRAIN       = 3'd1,
+    PLACE_APPEND      = 3'd2,
+    PLACE_PREPEND     = 3'd3,
+    PLACE_NEW_RUN     = 3'd4,
+    PLACE_JOIN        = 3'd5,
+    PLACE_FREE        = 3'd6
+  } hfh_place_e;
+
+  // seq to gap: held items, placement valid on the first flit
+  typedef struct packed {
+    hfh_place_e          place;
+    logic [ChannelW-1:0] channel;
+    logic                port;
+    logic [SlotW-1:0]    slot;
+    logic [SlotW-1:0]    slot_next;
+    logic [EpochW-1:0]   epoch;
+    hfh_flit_t           flit;
+  } hfh_hold_t;
+
+  typedef enum logic [2:0] {
+    GAP_COMMIT      = 3'd0,
+    GAP_DRAIN       = 3'd1,
+    GAP_DISCARD     = 3'd2,
+    GAP_TIMER_START = 3'd3,
+    GAP_TIMER_STOP  = 3'd4,
+    GAP_BANK_SWAP   = 3'd5
+  } hfh_gap_op_e;
+
+  typedef struct packed {
+    hfh_gap_op_e             op;
+    logic [ChannelW-1:0]     channel;
+    logic                    port;
+    hfh_place_e              place;
+    logic [SlotW-1:0]        slot;
+    logic [SlotW-1:0]        slot_next;
+    logic                    all;
+    logic [ProvisionalW-1:0] first;
+    logic [ProvisionalW-1:0] last;
+    logic [PositionW-1:0]    position;
+    logic [EpochW-1:0]       epoch;
+    logic [TickW-1:0]        ticks;
+  } hfh_gap_cmd_t;
+
+  // gap to seq
+  typedef enum logic {
+    GAP_EVENT_TIMER   = 1'b0,
+    GAP_EVENT_DRAINED = 1'b1
+  } hfh_gap_event_e;
+
+  typedef struct packed {
+    hfh_gap_event_e       kind;
+    logic [ChannelW-1:0]  channel;
+    logic [SlotW-1:0]     slot;
+    logic [PositionW-1:0] position;
+    logic [IndexW-1:0]    index;
+    logic                 last_in_packet;
+  } hfh_gap_event_t;
+
+  // seq to buf quota, answered in the same cycle
+  typedef enum logic {
+    QUOTA_HOLD   = 1'b0,
+    QUOTA_COMMIT = 1'b1
+  } hfh_quota_op_e;
+
+  typedef struct packed {
+    hfh_quota_op_e       op;
+    logic [ChannelW-1:0] channel;
+    logic [CellW:0]      cells;
+  } hfh_quota_req_t;
+
+  // gap to buf: cells, links and frees
+  typedef struct packed {
+    hfh_line_e          line;
+    logic [TimeW-1:0]   timestamp;
+    logic [LengthW-1:0] length;
+    logic [IndexW-1:0]  index;
+    logic               first_in_packet;
+    logic               last_in_packet;
+  } hfh_cell_desc_t;
+
+  typedef struct packed {
+    hfh_cell_desc_t   desc;
+    logic [BeatW-1:0] data;
+  } hfh_cell_t;
+
+  typedef struct packed {
+    logic             link_valid;
+    logic [CellW-1:0] link_address;
+    hfh_cell_t        content;
+  } hfh_cell_write_t;
+
+  typedef struct packed {
+    logic [CellW-1:0] address;
+    logic [CellW-1:0] next;
+  } hfh_link_write_t;
+
+  typedef struct packed {
+    logic [CellW-1:0]    address;
+    logic [ChannelW-1:0] channel;
+  } hfh_cell_free_t;
+
+  // seq to recov
+  typedef enum logic [2:0] {
+    RECOV_PENDING = 3'd0,
+    RECOV_CLOSED  = 3'd1,
+    RECOV_CANCEL  = 3'd2,
+    RECOV_RANGE   = 3'd3,
+    RECOV_COMMIT  = 3'd4
+  } hfh_recov_event_e;
+
+  typedef struct packed {
+    hfh_recov_event_e     kind;
+    logic [ChannelW-1:0]  channel;
+    logic [GapW-1:0]      slot;
+    logic [ContextW-1:0]  request_context;
+    logic                 snapshot;
+    logic                 open;
+    logic                 head;
+    logic [PositionW-1:0] first;
+    logic [PositionW-1:0] last;
+    logic [EpochW-1:0]    epoch;
+    logic [SessionW-1:0]  session;
+  } hfh_recov_event_t;
+
+  // recov to seq
+  typedef enum logic [1:0] {
+    RECOV_QUERY         = 2'd0,
+    RECOV_LOST          = 2'd1,
+    RECOV_SNAPSHOT_WAIT = 2'd2
+  } hfh_recov_op_e;
+
+  typedef struct packed {
+    hfh_recov_op_e        op;
+    logic [ChannelW-1:0]  channel;
+    logic [GapW-1:0]      slot;
+    logic [ContextW-1:0]  request_context;
+    logic [PositionW-1:0] first;
+    logic [PositionW-1:0] last;
+  } hfh_recov_cmd_t;
+
+  // statistics and status
+  typedef struct packed {
+    logic [ChannelW-1:0] channel;
+    logic                messages;
+    logic                dup_a;
+    logic                dup_b;
+    logic                dup_r;
+    logic                stale;
+    logic                gaps;
+    logic                recovered;
+    logic                lost;
+    logic                line_down;
+    logic [IndexW-1:0]   refused;
+  } hfh_seq_stat_t;
+
+  typedef struct packed {
+    logic              synced;
+    logic              line_a_up;
+    logic              line_b_up;
+    logic              draining;
+    logic [2:0]        gaps;
+    logic [EpochW-1:0] epoch;
+  } hfh_channel_status_t;
+
+  typedef struct packed {
+    logic request;
+    logic timeout;
+    logic response;
+    logic response_format;
+    logic response_context;
+    logic response_generation;
+    logic response_session;
+    logic response_credit;
+    logic response_split;
+    logic response_count;
+    logic response_error;
+  } hfh_recov_stat_t;
+
   // record length word, little endian in host memory
   typedef struct packed {
     logic [IndexW-1:0] index;

@@ -1,0 +1,318 @@
+Hibbing-FH verification plan
+============================
+
+Hibbing-FH is verified against one transaction-level reference model. The model and the tests are
+written from the interface specification and the architecture specification, by someone who has not
+read the RTL, and where the model and the RTL disagree the specifications decide which one is fixed.
+Every test is a self-checking SystemVerilog testbench that runs from random initial state with
+assertions on, on fixed seeds, with backpressure, errors and resets under traffic. Expected values
+come from the model or from a rule checked directly, never from the design. make test runs the tests
+of this plan as they are written, and the README lists which exist and what they measured.
+
+Reference model
+---------------
+
+The reference model is written in C and called from the testbench through DPI. It takes every input
+transaction with its cycle: each MAC frame with the cycle in which each beat was accepted, each
+recovery response frame the same way, every AXI4-Lite access, every tick and every read pointer the
+consumer returns. From these it predicts, per ring and channel, the records in order, byte for byte,
+and the statistics counters. Its parser, group hash, framing, sequencing, recovery and record layout
+follow the text of the interface specification. A message arrives in the cycle in which the beat
+holding its last byte is accepted, and the fixed latency of hfh_rx_parse keeps that order inside the
+block, so the model decides first arrival without knowing internal timing.
+
+Some outcomes are left to timing by the interface specification, and the model does not predict
+them. For these the checker applies the rule instead of a value.
+
+===================================================  ======================================================================
+Outcome left to timing                               How it is checked
+===================================================  ======================================================================
+interleaving of channels within a ring               records are compared per ring and channel
+line R copy against a line copy of one position      either copy is accepted, checked against the copy its line field names
+drops for a ring whose queue or host space runs out  relaxed comparison, below
+quota refusals that depend on drain progress         relaxed comparison, the position may come back as a line R copy
+publish times                                        each publish is traced to one of the three publish rules
+===================================================  ======================================================================
+
+The exact comparison requires each ring's records of a channel to equal the model's list. The
+relaxed comparison accepts the model's list with stretches removed, where each removed stretch is
+replaced by one delivery-drop GAP record that names exactly the missed positions and comes just
+before the next record of the channel. Tests state which comparison applies to which rings.
+Independently of the model, the checker verifies each ring's byte stream: wrap markers where a
+record would cross the end, zero padding, the space rule against the read pointers returned, publish
+values at record boundaries, publish counts rising by one, and no published byte without a write
+response.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Component
+     - Behavior
+   * - MAC model, one per port
+     - drives hfh_axis_t from a frame queue, in cut-through mode (beats paced to the 25 Gb/s line rate) or back-to-back mode (one beat per cycle), with MAC errors, truncation, and a reset alone that ends a cut frame with tlast and tuser
+   * - feed generator
+     - builds the packets of both lines of each channel from a profile, with A/B skew, independent loss per line, different packet boundaries per line, heartbeats when idle, session changes and packet sequencing
+   * - directed inputs
+     - pcap files in dv/tests/cases/, written by the scapy scripts beside them
+   * - host memory
+     - AXI4 slave with a 1 us default write latency, responses reordered across IDs and in order within an ID, random AW and W backpressure, SLVERR and DECERR injection, and the time of every write response
+   * - consumer, one per ring
+     - reads writebacks, parses records from the read pointer to the published pointer, returns READ_POINTER at a set rate, and can stop
+   * - recovery server
+     - reads request records from ring 16, answers on recovery_axis_i after a set delay within the credit and flags LAST, and can lose, delay past the timeout, repeat a stale generation, answer part of a range, or serve snapshots
+   * - AXI4-Lite driver
+     - register accesses with random gaps between AW and W, and the driver tasks
+   * - checker
+     - model comparison, relaxed rules, ring stream checks, drop counts, latency and fairness measurement
+   * - watchdog
+     - a cycle limit per test, which fails the test
+
+The driver tasks are the customer's calls, and every call is passed to the model as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Task
+     - Action
+   * - map_group(port, group, ch, line)
+     - writes the group key and target, starts an insert, waits for BUSY to clear and checks the status
+   * - set_channel(ch, profile, arb, ...)
+     - writes the channel shadows (gap_window, recovery, retries, reserve_kib and cap_kib as cells), commits and waits for PENDING to clear
+   * - subscribe(ring, ch, weight, urgent)
+     - sets the ring's mask bit and urgent kinds for the channel, commits, and writes the ring's WEIGHT
+   * - stats(ch)
+     - reads DUP_A, DUP_B, GAPS, RECOVERED, LOST and LINE_DOWN
+
+Helper tasks set profiles and rings (base, size, mode, timers, threshold, writeback and enable).
+
+Unit tests
+----------
+
+Unit tests sit in dv/unit/ and drive one unit, or a unit with the memories it owns, from the model's
+view of its boundary. hfh_seq, hfh_gap, hfh_buf and hfh_recov are the hardest units and get the most
+directed cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Checks
+   * - rx_parse_checks
+     - every row of the frame checks in order, 802.1Q and IPv4 options, payload realignment and meta, error on the last beat after forwarding, group inserts into ways and stash with each status, the set fold against the model, commands between back-to-back frames, the 5-cycle latency for every header shape, port disable at a frame boundary, discard up to tlast after reset
+   * - frame_split
+     - every profile field width and byte order, count and no count, message and packet sequencing, heartbeats, session ids, FRAME_SPLIT, FRAME_COUNT and OVERRUN, the aborted descriptor after one or more messages and none before any, rollback of cut messages, stamps, back-to-back frames under the FIFO assertions, frame 4 with line R
+   * - seq_judge
+     - every classification row and every commit piece, heartbeats, arbiter duplicate drops and the copy lag, merge by stamp with ties, forwarding for back-to-back events of one channel, provisional commit and abort, first-packet synchronization, the 512-message table limit
+   * - seq_session
+     - session change in each mode, the hold ended by the other line, the timer and line down, stale ids during the hold, the pending bank with its own gaps, a change with a request outstanding, a change while draining
+   * - gap_runs
+     - holds with each placement, commits of each piece kind, drains with appends in the cycle the list runs empty, DRAINED positions, the drain pause started, cleared and at its 2,048-cycle limit, timers within 160 cycles of their tick, discards
+   * - buf_banks
+     - one write and one read per lane per cycle, bank collisions and queue bypass, the quota formula and committed count, lowered reservations, both lanes asking in one cycle, the cell count invariant, no free-list pass after reset
+   * - recov_contexts
+     - pending slots with no free context, the lowest free context, credit reservation, header, session and credit checks, query after LAST and after timeout, each row of the retry table, RECOV_LOST against a changed gap, snapshot wait and continue, separate lane buffers
+   * - fanout_queues
+     - multicast in the same cycles, reservation at the first flit, per-ring drops with exact GAP records, restart on epoch and enable, whole packets and whole snapshots, urgent flags, the backlog threshold, pop latency, flush on disable
+   * - sched_classes
+     - class order, the urgent bucket limit and its deficit charge, guaranteed buckets, weighted shares within 3% at unit level, the space_ok skip, pipelined grants
+   * - ring_writes
+     - record bytes and padding, wrap marker and exact end, the space rule, bursts of at most four beats inside 256 bytes with exact strobes, 256 bursts and 256 beats outstanding, per-ring order, the three publish rules and publish order, writeback and interrupt, SLVERR and DECERR, quiesce and idle, disable, write combining, ring 16 waiting for space
+   * - regs_access
+     - every register and access type, each refused access, the commit path and PENDING, the rate rule with urgent rates, the tick, counters with increments from several sources in one cycle, an access in the first cycle after reset
+
+Top-level tests
+---------------
+
+Top-level tests sit in dv/top/ and drive the block hfh through its ports. The four target tests
+measure the customer's figures, and make test reports each with the test's name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 44
+
+   * - Test
+     - Set-up
+     - Checks and target
+   * - top_smoke
+     - one port, one channel, one ring
+     - exact comparison of every record
+   * - top_latency
+     - 64 channels on both pairs in AB mode, 16 low-latency rings with 4 channels each, 24-byte messages at 80% of line rate on all ports, 1 us write latency
+     - from the accept of the beat holding a message's last byte on the winning line to the AW handshake of the burst carrying its record's first byte, at most 48 cycles for every message after warm-up, with the slot and beat waits reported
+   * - top_fairness
+     - 16 saturated rings weighted 1 to 8 twice, no minimum or urgent rate
+     - each ring's record bytes issued in every 200,000-cycle window within 3% of weight / total weight times all bytes issued in the window
+   * - top_isolation
+     - one channel with a 20,000-message gap on both lines and its responses withheld, one ring whose consumer stops, run again without either as the baseline
+     - no drop and no GAP record for any other channel and ring pair, and their 99.9th-percentile latency at most 8 cycles above the baseline
+   * - top_recovery
+     - 1% independent packet loss per line on every channel, AB and A_ONLY channels, responses inside the timeout
+     - every subscriber receives every message exactly once and in order, no GAP record, LOST stays 0
+
+The remaining top-level tests cover the corner cases and the review findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Checks
+   * - top_ab_split
+     - A and B carrying the same messages in different packet boundaries, with and without loss
+   * - top_retransmit_overlap
+     - a response overlapping both lines' live messages and messages already delivered
+   * - top_heartbeat_gap
+     - a heartbeat above H opening a gap with no data behind it, recovered and lost
+   * - top_session_request
+     - a session change while a request is outstanding, with the late response
+   * - top_ring_end
+     - a record ending exactly at the ring end and one that needs a wrap marker, in both ring modes
+   * - top_drain_rate
+     - a drain at line rate on both ports of a pair, the list empties and no quota refusal occurs
+   * - top_drain_append
+     - messages at E arriving as the drain list runs empty
+   * - top_packet_mode
+     - packet sequencing with ring overflow and quota refusal in mid-packet
+   * - top_long_short
+     - a long message ahead of a short one on A and a packet boundary before it on B
+   * - top_overload
+     - multicast of minimum messages beyond the master link, exact GAP records and guaranteed minimums
+   * - top_session_skew
+     - a session change with A and B skewed, both orders
+   * - top_quota_change
+     - reservation and cap changes under traffic, refused raises and deferred decreases
+   * - top_back_to_back
+     - back-to-back frames on both ports under the FIFO assertions, latency reported
+   * - top_corrupt_frame
+     - a bit error in the session id, in the sequence number and in a message, each ending in a MAC error
+   * - top_session_end
+     - the last message of a session lost on the leading line and delivered by the lagging one
+   * - top_drain_pause
+     - a large drain towards two backlogged rings, no live message waits and no other channel drops
+   * - top_urgent_overload
+     - two rings overloaded with urgent GAP records, the others keep their guaranteed minimum
+   * - top_growing_gap
+     - a gap that grows at the tail after its request, recovered without being marked lost
+   * - top_reset
+     - the reset tests below
+
+Corner cases
+------------
+
+======================================================================  ================================================
+Corner case of the requirements                                         Tests
+======================================================================  ================================================
+A and B splitting the same messages at different packet boundaries      seq_judge, top_ab_split
+a retransmission overlapping both live lines and delivered messages     seq_judge, top_retransmit_overlap
+a heartbeat exposing a gap with no data                                 seq_judge, top_heartbeat_gap
+a session change with a request outstanding                             seq_session, recov_contexts, top_session_request
+a record ending exactly at the ring end, and one needing a wrap marker  ring_writes, top_ring_end
+======================================================================  ================================================
+
+Reset tests
+-----------
+
+Every unit test resets its unit in mid-traffic at random cycles and checks that the unit holds every
+ready and valid output low in reset, comes out with its control state cleared, and handles a
+transfer offered in the first cycle after reset. top_reset covers the block and its neighbors.
+
+- Block reset alone, idle and in mid-traffic, with the host memory model reset alongside as ARESETn
+  requires, checking that no output is active in reset, that frames in progress are discarded up to
+  tlast, and that the block comes out with empty tables, disabled channels and rings and free cells.
+- QUIESCE, wait for IDLE, then reset, checking that no burst is cut.
+- A MAC reset alone in mid-frame (tlast with tuser), and a recovery source reset alone in
+  mid-response, while the block runs.
+- An access in the first cycle after each reset ends: an AXI4-Lite write and read, a MAC beat that
+  starts a frame, and a recovery beat.
+
+Cover points
+------------
+
+Cover points are SystemVerilog cover properties or covergroups in the RTL's assertion sections and
+the testbench. Verilator's coverage data is read from its files, because get_coverage() returns 0
+there.
+
+============================================================  ============  ==================================
+Cover point                                                   Where         Expected from
+============================================================  ============  ==================================
+each classification row, per line A, B and R                  hfh_seq       seq_judge, top_ab_split
+each commit piece kind, fifth-slot refusal                    hfh_seq       seq_judge
+provisional abort with a pending session, sync and extension  hfh_seq       seq_judge, top_corrupt_frame
+hold ended by the other line, the timer, line down            hfh_seq       seq_session
+append in the cycle the drain list runs empty                 hfh_gap       gap_runs, top_drain_append
+drain pause started, cleared, at its limit                    hfh_gap       gap_runs, top_drain_pause
+quota refusal at reserve plus cap and at the total            hfh_buf       buf_banks, top_quota_change
+both lanes reading one bank, write queue bypass               hfh_buf       buf_banks
+pending slot with every context busy                          hfh_recov     recov_contexts
+each retry table row, snapshot wait, continue                 hfh_recov     recov_contexts, top_growing_gap
+response dropped for each header reason                       hfh_recov     recov_contexts
+GAP record after a ring drop, packet and snapshot drop        hfh_fanout    fanout_queues, top_overload
+backlog set and cleared                                       hfh_fanout    fanout_queues
+grant in each class, urgent bucket empty with urgent queued   hfh_sched     sched_classes, top_urgent_overload
+256 bursts and 256 beats outstanding                          hfh_ring      ring_writes, top_latency
+wrap marker, exact end, each publish rule                     hfh_ring      ring_writes, top_ring_end
+write error, quiesce with writes outstanding                  hfh_ring      ring_writes, top_reset
+each frame check row, stash insert, GROUP_FULL                hfh_rx_parse  rx_parse_checks
+aborted descriptor, OVERRUN                                   hfh_frame     frame_split, top_back_to_back
+reset in each state of each unit                              every unit    the unit tests, top_reset
+============================================================  ============  ==================================
+
+Invariants
+----------
+
+=================================================================================  =====================================  ========================  ===================
+Invariant                                                                          Assertion                              Model and checker         Formal
+=================================================================================  =====================================  ========================  ===================
+per channel and ring, positions rise by one or a GAP record names the exact range  hfh_fanout, hfh_seq output order       ring stream check         hfh_fanout, hfh_seq
+no message is delivered twice                                                      hfh_seq, E only rises within an epoch  model comparison          hfh_seq
+allocated plus free cells equal the total, no channel above reserve plus cap       hfh_buf                                stats against CELLS_USED  hfh_buf
+no published pointer covers an unacknowledged write                                hfh_ring                               host memory model         hfh_ring
+=================================================================================  =====================================  ========================  ===================
+
+Formal targets
+--------------
+
+Once every unit runs at the top level, SymbiYosys proves at small sizes what simulation misses most
+easily, and each property is also written as a concurrent assertion that Verilator runs. A bounded
+proof states its depth with its result.
+
+- Ordering. hfh_ring never publishes a pointer over a burst without its response, and hfh_seq emits
+  a channel's positions in order within an epoch.
+- Exclusive ownership. Every cell of hfh_buf is on exactly one free list or in exactly one chain, at
+  16 cells and 2 banks.
+- Nothing lost or duplicated. Every flit written to an hfh_fanout queue is popped once or flushed,
+  and every held cell is drained once or discarded.
+- Progress within a bound. A drain list empties within a bound once no appends come, a paused drain
+  resumes within 2,048 cycles, and a ring with a record and space is granted within a bound.
+
+Protocol models
+---------------
+
+make model runs the Murphi models of the recovery protocol and of the sequencing pipeline with
+rumur, outside CI. Each counterexample they find becomes a directed unit test, and what they force
+is recorded in the architecture specification.
+
+Mutants
+-------
+
+Mutants are deliberate test bugs. A script draws 30 lines once with shuf across the units, half of
+them in control logic, and picks each line's fault from a fixed list of operators. The table of old
+text, new text and the test that must catch it is committed in dv/mutants/ before any run, a row
+leaves it only if it does not build or its line is gone, and later draws only add rows. Each mutant
+is applied to a copy of the RTL, never switched in the product, and run against its test. A build
+error or a wall-clock time-out is no kill, while the testbench's cycle watchdog is one. A survivor
+gets a new test or is proved equivalent with eqy or mcy, and at most two are waived, each with a
+reason. A unit's share of the 30 joins CI as soon as the unit's own tests first pass, without
+waiting for the top level.
+
+Coverage
+--------
+
+Once every unit runs at the top level, make coverage aims at 90% of the RTL's lines and branches and
+at every cover point above, from all tests together. Every exclusion is listed with its reason.
