@@ -494,8 +494,8 @@ it carries the snapshot sequence *q* (see `Recovery responses`_). When the frame
 SNAP_BEGIN record names the replaced range [E, *q*]. Snapshot messages are then
 delivered as SNAP_MESSAGE records in arrival order, with the positions their
 packets give them. Held messages stay held meanwhile. When the frame flagged
-SNAP_END closes, a SNAP_END record is delivered, E is set to *q* + 1 and H to
-at least *q* + 1, gaps and held messages below *q* + 1 are discarded without
+SNAP_END closes, a SNAP_END record is delivered, E is set to the larger of E and
+*q* + 1, H to at least *q* + 1, gaps and held messages below *q* + 1 are discarded without
 records, and delivery continues from E. A snapshot whose frames stop before
 SNAP_END is continued by a request of kind SNAPSHOT_CONTINUE under the same
 retry rules.
@@ -530,7 +530,8 @@ The change then runs in this order.
 3. The old id becomes the previous id, the epoch is raised by one, and E and H
    are set to ``first_sequence`` of the channel's profile.
 4. A SESSION record names the new id, with ``first_sequence`` as its position.
-5. The held messages of the new session are judged in arrival order.
+5. The held messages of the new session are judged in the order in which their
+   packets closed.
 
 Positions of the old session above H are not reported, because the block has no
 knowledge of them.
