@@ -2,3 +2,7 @@ rtl/hfh_pkg.sv
 rtl/hfh_ram_1r1w.sv
 rtl/hfh_ram_sp.sv
 rtl/hfh_reset_sync.sv
+rtl/hfh_fanout_queue.sv
+rtl/hfh_fanout_lane.sv
+rtl/hfh_fanout.sv
+rtl/hfh_sched.sv
