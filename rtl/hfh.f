@@ -2,6 +2,9 @@ rtl/hfh_pkg.sv
 rtl/hfh_ram_1r1w.sv
 rtl/hfh_ram_sp.sv
 rtl/hfh_reset_sync.sv
+rtl/hfh_rx_parse_group.sv
+rtl/hfh_rx_parse_align.sv
+rtl/hfh_rx_parse.sv
 rtl/hfh_fanout_queue.sv
 rtl/hfh_fanout_lane.sv
 rtl/hfh_fanout.sv
