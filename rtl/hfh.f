@@ -1,10 +1,18 @@
 rtl/hfh_pkg.sv
+rtl/hfh_frame_pkg.sv
 rtl/hfh_ram_1r1w.sv
 rtl/hfh_ram_sp.sv
 rtl/hfh_reset_sync.sv
 rtl/hfh_rx_parse_group.sv
 rtl/hfh_rx_parse_align.sv
 rtl/hfh_rx_parse.sv
+rtl/hfh_frame_input.sv
+rtl/hfh_frame_extract.sv
+rtl/hfh_frame_split.sv
+rtl/hfh_frame_event.sv
+rtl/hfh_frame_gearbox.sv
+rtl/hfh_frame_fifo.sv
+rtl/hfh_frame.sv
 rtl/hfh_fanout_queue.sv
 rtl/hfh_fanout_lane.sv
 rtl/hfh_fanout.sv

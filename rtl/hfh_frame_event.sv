@@ -1,0 +1,106 @@
+module hfh_frame_event
+  import hfh_frame_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  event_valid_i,
+    input  split_event_t          event_i,
+    // the payload length is not needed once the last beat marks the end
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  packet_info_t          packet_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                  push_o,
+    output hfh_pkg::hfh_message_t descriptor_o,
+    output logic                  commit_o,
+    output logic                  rollback_o,
+    output logic                  drop_valid_o,
+    output hfh_pkg::hfh_drop_e    drop_reason_o
+);
+
+  logic                                        failure;
+  logic                                        heartbeat;
+  logic                                        abort;
+  logic               [hfh_pkg::PositionW-1:0] mask;
+  logic               [hfh_pkg::PositionW-1:0] position;
+  hfh_pkg::hfh_drop_e                          reason;
+
+  assign failure = event_valid_i && event_i.close
+      && (event_i.outcome inside {CLOSE_SPLIT, CLOSE_COUNT, CLOSE_OVERRUN, CLOSE_ERROR});
+  assign heartbeat = event_valid_i && event_i.close && (event_i.outcome == CLOSE_HEARTBEAT);
+  assign abort = failure && event_i.aborted;
+
+  // positions wrap at the width of the sequence field
+  always_comb begin
+    for (int unsigned k = 0; k < SequenceBytes; k++) begin
+      mask[8*k+:8] = (4'(k) < packet_i.sequence_bytes) ? 8'hff : 8'h00;
+    end
+  end
+
+  assign position = (packet_i.packet_mode ? packet_i.sequence_number
+                                          : packet_i.sequence_number + hfh_pkg::PositionW'(event_i.index)) & mask;
+
+  always_comb begin
+    case (event_i.outcome)
+      CLOSE_COUNT:                                           reason = hfh_pkg::DROP_FRAME_COUNT;
+      CLOSE_OVERRUN:                                         reason = hfh_pkg::DROP_OVERRUN;
+      CLOSE_DONE, CLOSE_HEARTBEAT, CLOSE_SPLIT, CLOSE_ERROR: reason = hfh_pkg::DROP_FRAME_SPLIT;
+      default:                                               reason = hfh_pkg::DROP_FRAME_SPLIT;
+    endcase
+  end
+
+  assign push_o = (event_valid_i && event_i.release_message) || heartbeat || abort;
+  assign commit_o = event_valid_i && event_i.release_message;
+  assign rollback_o = failure;
+
+  always_comb begin
+    descriptor_o = '0;
+    descriptor_o.kind = event_i.release_message ? hfh_pkg::KIND_MESSAGE
+                      : heartbeat ? hfh_pkg::KIND_HEARTBEAT : hfh_pkg::KIND_NONE;
+    descriptor_o.channel = packet_i.meta.channel;
+    descriptor_o.line = packet_i.meta.line;
+    descriptor_o.port = packet_i.meta.port;
+    descriptor_o.position = position;
+    descriptor_o.index = event_i.index;
+    descriptor_o.timestamp = packet_i.meta.timestamp;
+    descriptor_o.length = event_i.release_message
+                        ? event_i.last_byte - event_i.first_byte + hfh_pkg::LengthW'(1'b1) : '0;
+    descriptor_o.stamp = event_i.stamp;
+    descriptor_o.packet_mode = packet_i.packet_mode;
+    descriptor_o.first_in_packet = event_i.release_message ? event_i.first_in_packet : heartbeat;
+    descriptor_o.last_in_packet = event_i.release_message ? event_i.last_in_packet : heartbeat;
+    descriptor_o.aborted = !event_i.release_message && abort;
+    descriptor_o.session = packet_i.session;
+    descriptor_o.request_context = packet_i.meta.request_context;
+    descriptor_o.generation = packet_i.meta.generation;
+  end
+
+  // one drop pulse per failed packet
+  logic               drop_valid_q;
+  hfh_pkg::hfh_drop_e drop_reason_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_valid_q  <= 1'b0;
+      drop_reason_q <= hfh_pkg::DROP_FRAME_SPLIT;
+    end else begin
+      // ingress counts a packet that ends with an error on its last beat
+      drop_valid_q <= failure && (event_i.outcome != CLOSE_ERROR);
+      if (failure) begin
+        drop_reason_q <= reason;
+      end
+    end
+  end
+
+  assign drop_valid_o  = drop_valid_q;
+  assign drop_reason_o = drop_reason_q;
+
+`ifndef SYNTHESIS
+  single_push_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_i && event_i.release_message |-> !heartbeat && !abort);
+
+  commit_or_rollback_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_o && rollback_o));
+`endif
+
+endmodule
