@@ -17,8 +17,8 @@ full configuration, while depths and counts come from CFG, so make pnr builds 16
 and 1,024 cells from the same RTL.
 
 hfh_regs issues tick_i, a one-cycle pulse every TICK_PERIOD cycles, and every timer in the block
-counts these ticks. A free-running 16-bit cycle counter (cycle_i) from the top stamps each message
-with the cycle in which its last byte reached hfh_frame. Stamps are compared modulo 2^16.
+counts these ticks. A free-running 16-bit cycle counter (cycle_i) from the top gives hfh_frame the
+stamps by which the lane arbiter orders the messages of two ports.
 
 Data flow
 ---------
@@ -80,20 +80,38 @@ Each of the four instances (parameter PORT) accepts one 16-byte beat per cycle a
 high out of reset. It parses Ethernet with at most one 802.1Q tag, IPv4 with options and UDP,
 applies the frame checks of the interface specification in their order, looks up the group table and
 forwards the UDP payload realigned to byte 0. A frame dropped before its payload starts produces no
-output and one drop pulse. A frame whose payload was forwarded and which then fails on its last beat
-(MAC error or truncation) reports MAC_ERROR or LENGTH and sets error on its last payload beat. The
-timestamp is time_i in the cycle of the frame's first beat.
+output and one drop pulse. The timestamp is time_i in the cycle of the frame's first beat.
 
 The group table has CFG.group_sets sets of CFG.group_ways ways and CFG.stash_entries stash entries,
-indexed by the XOR fold of the interface specification, which the reference model uses too. Entry
-valid bits sit in flops and are cleared by reset, and the entries sit behind hfh_ram_1r1w. A command
-from hfh_regs runs in a cycle between frame lookups, so a command never delays a lookup, and one
-command is outstanding at a time.
+indexed by the XOR fold of the interface specification, which the reference model uses too. The ways
+of a set share one row of hfh_ram_1r1w, and the valid bit of each way sits in a flop that reset
+clears. A command from hfh_regs runs in a cycle between frame lookups, so a command never delays a
+lookup, and one command is outstanding at a time. A command that arrives while a frame's lookup is
+in flight is deferred until that lookup has read the table, so the lookup sees the table as it was
+before the command.
 
-The latency is fixed so that first arrival can be predicted from the MAC side. A payload beat leaves
-exactly 5 cycles after the MAC beat that supplies the last of its bytes was accepted, whatever the
-header shape. After reset the port discards beats up to and including the next tlast. A disabled
-port drops frames from the next first beat on (DISABLED).
+Output timing follows from the input beats alone. A payload beat leaves 5 cycles after the input
+beat holding its last byte was accepted, whatever the header shape, with these exceptions:
+
+* When the last output beat of a frame ends inside the input beat in which the beat before it ends,
+  every other beat of the frame leaves after 4 cycles.
+* The last beat carries the frame's error status, so it leaves 5 cycles after the later of its last
+  byte and tlast.
+* A truncated frame whose last two output beats both end in its tlast beat sends its last beat 6
+  cycles after tlast.
+
+A frame whose payload has started and which then fails on its last beat (MAC error or truncation) is
+forwarded to its end with error set on its last payload beat, which therefore leaves 5 cycles after
+tlast, or 6 in the truncated case above, and the frame reports MAC_ERROR or LENGTH.
+
+Two messages of different ports can therefore reach hfh_frame in the opposite order to that of their
+last bytes on the MAC streams, when they complete within a cycle of each other or when one of them
+waits for a later tlast. The stamp is taken at hfh_frame, so the lane arbiter follows the order at
+hfh_frame. The reference model must compute arrival with the rules above (the stamp rule), or a test
+must keep such near ties between the two ports of a pair out of its traffic.
+
+After reset the port discards beats up to and including the next tlast. A disabled port drops frames
+from the next first beat on (DISABLED).
 
 =============  ===  ==================  ======================================================================================
 Port           Dir  Type                Description
@@ -106,27 +124,42 @@ cmd_i          in   hfh_group_cmd_t     insert, delete or lookup (cmd_valid_i, c
 rsp_o          out  hfh_group_rsp_t     status, and the channel and line of a lookup (rsp_valid_o), command done, one pulse
 out_o          out  hfh_payload_beat_t  payload from byte 0, meta on the first beat, error on the last (out_valid_o), no ready
 drop_reason_o  out  hfh_drop_e          reason of the drop (drop_valid_o), one pulse per dropped frame
+accepted_o     out  logic               one pulse per frame that passed every check and ended without error, for PORT.FRAMES
 =============  ===  ==================  ======================================================================================
+
+accepted_o is needed by hfh_regs and is not yet in the RTL.
 
 hfh_frame
 ~~~~~~~~~
 
 Five instances split packets into messages with the framing profiles: frames 0 to 3 for the MAC
 ports (parameter PORT) and frame 4 for recovery responses (RECOVERY = 1), which takes its input from
-hfh_recov with the response header already removed. The channel's committed profile is latched at
-the packet's first beat and holds for the whole packet. A 128 to 512 bit gearbox writes each message
-into its own 64-byte beats with message byte 0 at data[7:0]. The descriptor is pushed in the cycle
-after the message's last byte arrives, with stamp set to cycle_i of that arrival. This cut-through
-release is what makes the latency target reachable.
+hfh_recov with the response header already removed. The channel's committed profile is read in the
+cycle in which the packet's first beat is accepted and holds for the whole packet. A 128 to 512 bit
+gearbox writes each message into its own 64-byte beats with message byte 0 at data[7:0]. The
+descriptor is pushed in the cycle after the message's last byte arrives. This cut-through release is
+what makes the latency target reachable.
+
+The stamp of a descriptor is the value of cycle_i in the cycle in which the input beat holding the
+message's last byte arrives on in_i, with no delay from that beat. Stamps are compared modulo 2^16.
+Stamp a is older than stamp b when (b - a) mod 2^16 lies in [1, 2^15), and equal stamps tie. Stamps
+are internal and never reach the host.
 
 Positions, indexes, packet flags, heartbeats and framing errors follow the interface specification.
-The session id is packed little endian in wire order into the session field of every descriptor of
-the packet. Frame 4 copies line R, request_context and generation from the meta of its input.
+The session id is packed in wire order into the session field of every descriptor of the packet,
+with byte 0 of the wire field in bits 7:0, whatever session_big_endian says. A heartbeat descriptor
+has index 0. Frame 4 copies line R, request_context and generation from the meta of its input.
 
 Every packet ends in exactly one of three ways, so that sequencing knows its fate. It ends with a
 descriptor with last_in_packet set, an aborted descriptor (kind KIND_NONE, aborted set, length 0)
 when an error cut the packet after at least one descriptor was pushed, or with no descriptor at all
-when it was cut before any. Messages pushed before an abort stand.
+when it was cut before any. Messages pushed before an abort stand. An aborted descriptor carries the
+packet's channel, line and port, and its other fields are unspecified.
+
+A packet cut short gives one drop pulse. When a packet has both a framing error and an error beat,
+the pulse carries the framing reason if that error was found in an earlier beat, and MAC_ERROR
+otherwise. hfh_regs counts only the framing reasons from this pulse (see `Configuration and
+commit`_).
 
 The descriptor FIFO (CFG.port_desc_depth entries) and the beat FIFO (CFG.port_beat_depth beats) sit
 behind hfh_ram_1r1w and are written without backpressure. A message's beats become visible to the
@@ -145,7 +178,10 @@ cycle_i            in   logic [StampW-1:0]                       free-running cy
 desc_o             out  hfh_message_t                            one per message, heartbeat or aborted packet (desc_valid_o, desc_ready_i)
 beat_o             out  hfh_beat_t                               message beats, last set on a message's last beat (beat_valid_o, beat_ready_i)
 drop_reason_o      out  hfh_drop_e                               FRAME_SPLIT, FRAME_COUNT, OVERRUN, or MAC_ERROR after an error on the last beat (drop_valid_o), one pulse per packet cut short
+busy_o             out  logic                                    a packet is in progress, for COMMIT.PENDING
 =================  ===  =======================================  ==============================================================================================================================
+
+busy_o is needed by hfh_regs and is not yet in the RTL.
 
 Sequencing
 ----------
@@ -163,9 +199,9 @@ Lane arbitration
 
 The arbiter picks one event per cycle from three inputs: the two port descriptor FIFOs, the event
 queue, and the recovery input. Ports are served oldest stamp first, with ties to the lower port, and
-always win over the other inputs, which can wait. Because every stamp reaches the arbiter a fixed
-time after its MAC beat, serving the oldest visible head merges the two ports in arrival order,
-which is the first-arrival order of the interface specification.
+always win over the other inputs, which can wait. Serving the oldest visible head merges the two
+ports in the order in which their messages completed at hfh_frame, which is the first-arrival order
+of the interface specification.
 
 The arbiter keeps a copy of each channel's session and E, one copy per port behind hfh_ram_1r1w,
 written at every pipeline writeback. It drops a port head that carries the current session and a
@@ -229,9 +265,9 @@ Packet close
 
 Each port has at most one provisional run at a time in hfh_gap, because a port's packets close in
 order. hfh_gap records the last cell of each message of the port's current packet that it holds in a
-message table of 512 entries per port, so a commit can cut the run at any message without following
-links. A packet holds at most 512 provisional messages, and its later provisional messages are
-refused.
+message table per port, so a commit can cut the run at any message without following links. The
+table has one entry for each provisional message that a packet may hold under the limit of the
+interface specification, and the pipeline refuses the packet's provisional messages beyond it.
 
 The descriptor with last_in_packet set closes the packet. If the packet holds provisional messages,
 the closing event judges them again in packet order against the state of that cycle, which is the
@@ -303,7 +339,8 @@ Progress rules
 ~~~~~~~~~~~~~~
 
 - Fill bypass. A message at E that fills the head gap of a channel that is not draining is delivered
-  without touching hfh_buf, so recovery never waits for buffer space.
+  without touching hfh_buf, so recovery does not wait for buffer space. The bypass holds only while
+  the channel is not draining (see `Progress and ordering holes`_).
 - Exhaustion. A hold asks hfh_buf for quota in the same pipeline stage. A refusal drops the message
   and leaves its position inside a gap or uncovered above H, where it is recovered like any loss.
   Ingress never waits.
@@ -314,7 +351,8 @@ Progress rules
   its appends, finishes in bounded time and frees its cells.
 - Packet mode. Gaps and runs count whole packets. A quota refusal inside a packet discards the
   messages of that packet held so far, whose cells the message table gives, and leaves the packet's
-  number missing, so it is recovered whole. A ring receives whole packets or none.
+  number missing, so it is recovered whole. REFUSED counts the refused message and each discarded
+  one. A ring receives whole packets or none, with the exception listed under hfh_fanout.
 - Drain pause. hfh_gap pauses a channel's drain while a ring that subscribes to the channel and has
   host space (space_ok) has either lane queue over half full (queue_backlog). One pause lasts at
   most 2,048 cycles, and after a pause that reached the limit the drain runs without pausing until
@@ -407,10 +445,11 @@ the run's first position. It applies the drain pause per channel before each ite
 subscription_i, ring_backlog_i and space_ok_i.
 
 Deadlines sit in a timer RAM of five entries per channel (four gap windows and the session timer)
-with one more bit than a tick count, so any 16-bit setting compares correctly. The scanner reads two
-entries per cycle and posts an expiry no later than 160 cycles after its tick, which is within the
-shortest tick period of 256 cycles. An event waits in a small queue until hfh_seq takes it, and each
-slot has at most one event in flight.
+with one more bit than a tick count, so any 16-bit setting compares correctly. The scanner must read
+two entries per cycle, because the 320 entries of 64 channels then take 160 cycles, which is within
+the shortest tick period of 256 cycles. An expiry is therefore posted no later than 160 cycles after
+its tick. An event waits in a small queue until hfh_seq takes it, and each slot has at most one
+event in flight.
 
 =================  ===  =====================================  ===========================================================================================
 Port               Dir  Type                                   Description
@@ -582,31 +621,48 @@ hfh_fanout
 ~~~~~~~~~~
 
 hfh_fanout takes the two lane streams and never stalls them. Each ring has one queue per lane,
-CFG.queue_beats flits deep, with the flits behind hfh_ram_1r1w and item descriptors in a separate
-RAM per queue, and each queue is written by its lane alone. A lane writes an item to the queue of
-every subscribed, enabled ring in the same cycles, so multicast costs no write bandwidth. The
-subscription is read at each item's first flit, which makes a committed subscription take effect at
-an item boundary. Space for the whole item, and for the GAP item that may precede it, is reserved at
-the first flit. An item that does not fit a ring is dropped for that ring alone, and drop_valid_o
-pulses.
+CFG.queue_beats flits deep, and each queue is written by its lane alone. The flit data sits behind
+hfh_ram_1r1w, and each queue has its own descriptor RAM and item RAM (see `Memories`_). A lane
+writes an item to the queue of every subscribed, enabled ring in the same cycles, so multicast costs
+no write bandwidth. The subscription is read at each item's first flit, which makes a committed
+subscription take effect at an item boundary. Space for the whole item is reserved at its first
+flit. An item that does not fit a ring is dropped for that ring alone, and drop_valid_o pulses for
+that ring and lane. Both lanes can drop an item for one ring in the same cycle. The fit check uses ring_size_log2_i for the record size limit of the
+interface specification.
 
-Per channel and ring a contiguity entry holds the expected position, the epoch and a valid bit. The
-entries of a lane sit in one RAM word per channel holding every ring, so one read and one write per
-item start cover all rings. A channel's items all pass one lane, so the two lanes never share an
-entry. The rules for the expected position, the restart on a new epoch or a ring enable, whole
-packets in packet sequencing and whole snapshots are those of the interface specification. A GAP
-item that hfh_fanout makes carries the delivery-drop flag and line LINE_BLOCK.
+Per channel and ring a contiguity entry holds the expected position, the epoch, a valid bit and the
+state of a packet or snapshot in progress. The entries of a lane sit in one RAM word per channel
+holding every ring, so one read and one write per item start cover all rings. A channel's items all
+pass one lane, so each lane keeps its own copy and the two lanes never share an entry. The rules for
+the expected position, the restart on a new epoch or a ring enable, whole packets in packet
+sequencing and whole snapshots are those of the interface specification.
+
+A GAP record that hfh_fanout makes takes no queue flit. It is stored with the item that follows it,
+and a pop returns it just before that item. It counts as an item in queue_items_o, and while it is
+at the head queue_head_bytes_o shows its 32 record bytes. Its fields are those of the interface
+specification (line LINE_BLOCK, delivery-drop flag set, packet flag 0), and its timestamp is time_i
+in the cycle after its pop.
+
+In packet sequencing the first message of a packet reserves 64 flits, half of the queue, and a ring
+that cannot reserve them drops the whole packet. Later messages of the packet use the reservation.
+The unused part is returned at the packet's last message, when another item of the channel arrives,
+or when the ring leaves the channel's mask. A packet of more than 64 flits can therefore reach a
+ring in part, when the queue runs out of room past the reservation. This breaks the whole-packet
+rule of the interface specification and is a known weakness of hfh_fanout.
 
 Queue status is registered. queue_backlog_o[r] is high while either lane queue of ring r holds more
-than half of CFG.queue_beats flits, and it drives the drain pause. A pop returns its flit exactly 2
-cycles later. Disabling a ring flushes its queues.
+than half of CFG.queue_beats flits, and it drives the drain pause. A flit can be popped 2 cycles
+after it arrives on the lane input, and a pop returns its flit exactly 2 cycles later. Disabling a
+ring flushes its queues.
 
 ==================  ===  ===========================================  ===============================================================================
 Port                Dir  Type                                         Description
 ==================  ===  ===========================================  ===============================================================================
+time_i              in   logic [63:0]                                 timestamp of GAP records made here
 lane_flit_i         in   hfh_flit_t [CFG.num_lanes]                   lane items (lane_valid_i), no ready
 subscription_i      in   hfh_subscription_t [CFG.num_channels]        ring mask and urgent kinds
 ring_enable_i       in   logic [CFG.num_rings]                        low flushes the ring's queues
+ring_size_log2_i    in   logic [4:0] [CFG.num_rings]                  SIZE_LOG2 of each data ring
 pop_ring_i          in   logic [RingW-1:0]                            ring of the pop (pop_valid_i)
 pop_lane_i          in   logic                                        lane of the pop
 pop_flit_o          out  hfh_flit_t                                   the popped flit, urgent set per ring (pop_flit_valid_o), 2 cycles after the pop
@@ -614,7 +670,7 @@ queue_items_o       out  logic [7:0] [CFG.num_rings][CFG.num_lanes]   complete i
 queue_head_bytes_o  out  logic [16:0] [CFG.num_rings][CFG.num_lanes]  record bytes of the head item
 queue_urgent_o      out  logic [CFG.num_rings]                        some queued item of the ring is urgent
 queue_backlog_o     out  logic [CFG.num_rings]                        a lane queue of the ring is over half full
-drop_valid_o        out  logic [CFG.num_rings]                        one pulse per dropped item
+drop_valid_o        out  logic [CFG.num_rings][CFG.num_lanes]         one pulse per dropped item, per ring and lane
 ==================  ===  ===========================================  ===============================================================================
 
 hfh_sched
@@ -627,6 +683,22 @@ at urgent_rate_i per tick, and urgent bytes are also charged to the ring's defic
 keep urgent GAP records queued cannot take more than their urgent rate ahead of the guaranteed
 minimums of the others. hfh_regs counts the urgent rates in the rate sum it checks. A ring whose
 space_ok is low is skipped in every class.
+
+The request ring is slot CFG.num_rings of ring_cfg_i and space_ok_i, and ring 16 on grant_ring_o and
+served_ring_i. It takes part in the urgent and guaranteed classes and not in the weighted one. The
+budget of a grant depends on its class.
+
+===========  =============================================================================================
+Grant        Budget
+===========  =============================================================================================
+urgent       the larger of the ring's urgent bucket and the smallest head record of its two queues
+guaranteed   the larger of the ring's guaranteed bucket and the smallest head record of its two queues
+request      as its class gives, and at least 4,096 bytes
+weighted     the ring's deficit plus its quantum, one grant per visit of the round robin
+===========  =============================================================================================
+
+Because a budget can exceed the bucket, a bucket can fall below zero. Its cap and floor are given in
+the interface specification.
 
 Grants are pipelined. At 80% load with records spread over 16 rings each grant carries about one
 record, so about 0.6 grants per cycle are needed. hfh_sched therefore issues a grant while earlier
@@ -689,6 +761,7 @@ read_pointer_i       in   logic [31:0] [CFG.num_rings+1]               host read
 quiesce_i            in   logic                                        issue no new AW
 tick_i               in   logic                                        publish and combining timers
 time_i               in   logic [63:0]                                 timestamp of records the block makes
+irq_clear_i          in   logic [CFG.num_rings+1]                      write of 1 to IRQ_STATUS.PUBLISH, for hfh_regs
 grant_ring_i         in   logic [RingW-1:0]                            granted ring (grant_valid_i)
 grant_urgent_i       in   logic                                        urgent class
 grant_budget_i       in   logic [16:0]                                 bytes the ring may take
@@ -705,16 +778,21 @@ request_flit_i       in   hfh_flit_t                                   request i
 m_axi_o              out  axi_req_t                                    AXI4 write master, default hfh_axi_req_t
 m_axi_i              in   axi_rsp_t                                    AXI4 write master, default hfh_axi_rsp_t
 irq_o                out  logic [CFG.num_rings+1]                      interrupt per ring
+irq_status_o         out  logic [CFG.num_rings+1]                      IRQ_STATUS.PUBLISH, for hfh_regs
 space_ok_o           out  logic [CFG.num_rings+1]                      room for the largest record
 request_pending_o    out  logic                                        ring 16 holds a record
 idle_o               out  logic                                        quiesced and no write outstanding
+active_o             out  logic [CFG.num_rings+1]                      STATUS.ACTIVE, for hfh_regs
 write_pointer_o      out  logic [31:0] [CFG.num_rings+1]               write pointers
 published_pointer_o  out  logic [31:0] [CFG.num_rings+1]               pointer of the last writeback
 publish_o            out  logic [CFG.num_rings+1]                      one pulse per writeback
 record_o             out  logic [CFG.num_rings+1]                      one pulse per record written
 record_bytes_o       out  logic [16:0]                                 record bytes of that record
 error_o              out  logic [CFG.num_rings+1]                      sticky write error
+error_status_o       out  logic [1:0] [CFG.num_rings+1]                ERROR_STATUS.SLVERR and DECERR, for hfh_regs
 ===================  ===  ===========================================  ================================================================
+
+The ports marked for hfh_regs are needed by its registers. irq_status_o is not yet in the RTL.
 
 Configuration and commit
 ------------------------
@@ -770,13 +848,13 @@ frame_accepted_i     in   logic [CFG.num_ports]                                 
 frame_drop_reason_i  in   hfh_drop_e [CFG.num_ports+1]                            drop reason (frame_drop_valid_i)
 seq_stat_i           in   hfh_seq_stat_t [4] [CFG.num_lanes]                      channel counter increments (seq_stat_valid_i)
 recov_stat_i         in   hfh_recov_stat_t                                        recovery counter increments
-ring_drop_valid_i    in   logic [CFG.num_rings]                                   from hfh_fanout
+ring_drop_valid_i    in   logic [CFG.num_rings][CFG.num_lanes]                    from hfh_fanout, up to two per ring in a cycle
 ring_record_i        in   logic [CFG.num_rings+1]                                 from hfh_ring
 ring_record_bytes_i  in   logic [16:0]                                            record bytes
 ring_publish_i       in   logic [CFG.num_rings+1]                                 writeback issued
 write_pointer_i      in   logic [31:0] [CFG.num_rings+1]                          WRITE_POINTER
 published_pointer_i  in   logic [31:0] [CFG.num_rings+1]                          PUBLISHED_POINTER
-ring_error_i         in   logic [CFG.num_rings+1]                                 write error, stops the ring
+ring_error_i         in   logic [1:0] [CFG.num_rings+1]                           SLVERR and DECERR status of each ring
 ring_active_i        in   logic [CFG.num_rings+1]                                 STATUS.ACTIVE
 idle_i               in   logic                                                   STATUS.IDLE
 ===================  ===  ======================================================  ===============================================================
@@ -854,20 +932,25 @@ cell links                  hfh_buf               8 x 2,048 x 14 bits           
 free cell FIFOs             hfh_buf               8 x 2,048 x 14 bits           8 x 128 x 14 bits      hfh_ram_1r1w
 contexts                    hfh_recov             64 x about 300 bits           16 x about 300 bits    hfh_ram_1r1w
 response buffer             hfh_recov, per lane   512 x 288 and 512 x 513 bits  same                   hfh_ram_1r1w
-queue flits                 hfh_fanout            32 x 128 x 515 bits           8 x 128 x 515 bits     hfh_ram_1r1w
-queue descriptors           hfh_fanout            32 x 128 x 248 bits           8 x 128 x 248 bits     hfh_ram_1r1w
-contiguity state            hfh_fanout, per lane  64 x 16 x 73 bits             16 x 4 x 73 bits       hfh_ram_1r1w
+queue beats                 hfh_fanout            32 x 128 x 512 bits           8 x 128 x 512 bits     hfh_ram_1r1w
+queue descriptors           hfh_fanout            32 x 128 x 315 bits           8 x 128 x 315 bits     hfh_ram_1r1w
+queue items                 hfh_fanout            32 x 128 x 28 bits            8 x 128 x 28 bits      hfh_ram_1r1w
+contiguity state            hfh_fanout, per lane  64 x 16 x 82 bits             16 x 4 x 82 bits       hfh_ram_1r1w
 staging blocks              hfh_ring              17 x 2,048 bits               5 x 2,048 bits         hfh_ram_1r1w
 write tracker               hfh_ring              256 x about 48 bits           same                   hfh_ram_1r1w
 statistics counters         hfh_regs              about 800 x 32 bits           about 250 x 32 bits    hfh_ram_1r1w
-committed channel settings  hfh_regs              64 x 234 bits                 16 x 234 bits          flops
+committed channel settings  hfh_regs              64 x 234 bits                 16 x 234 bits          flops (open)
 ==========================  ====================  ============================  =====================  ============
 
+The queues of hfh_fanout take about 3.50 Mbit at full size and 875 kbit at the pnr size, and its
+contiguity state 168 kbit and 10.5 kbit.
+
 The committed channel settings and subscriptions are read by several units in parallel through the
-array ports channel_cfg_i, channel_profile_i and subscription_i, so they sit in flops. At 14,976
-bits in the full configuration they break the 4,096-bit rule, and moving them behind a wrapper needs
-a lookup stage in each reader. This is an open point of the architecture. The widths marked about
-are fixed by the RTL of units not built yet.
+array ports channel_cfg_i, channel_profile_i and subscription_i, and are held in flops in hfh_regs
+and distributed as arrays. At about 15 kbit in the full configuration they break the 4,096-bit rule.
+This is an open point of hfh_regs, not a settled rule. When hfh_regs is built, the arrays are to
+move behind hfh_ram_1r1w with a read port per consumer, which adds a lookup stage in each reader.
+The widths marked about are fixed by the RTL of units not built yet.
 
 Budgets
 -------
@@ -894,12 +977,12 @@ minimums, the urgent rates and the request ring within the sustained rate.
 At 1 us write latency a slot is reused every 320 cycles, so 256 slots allow 0.8 bursts per cycle. At
 80% load of 24-byte messages the block makes 0.6 records per cycle, so even with one record per
 burst about 192 slots are busy on average, and a record waits for a slot only when arrivals bunch.
-The beat limit is tighter. Within a ring, 48-byte records start at offsets 0, 48, 32 and 16 modulo
-64 in turn, so a record alone in a burst touches 1.5 beats on average and single-record bursts need
-0.9 beats per cycle against the 0.8 that 256 beats allow. Two records packed into one burst take
-2.25 beats, so the load fits only when about 45% of records share a burst with the next record of
-their ring, which costs waiting time. The latency test reports this wait, and a miss of the target
-is listed.
+The 256-beat limit binds before the 256-burst limit. Within a ring, 48-byte records start at offsets
+0, 48, 32 and 16 modulo 64 in turn, so a record alone in a burst touches 1.5 beats on average and
+single-record bursts need 0.9 beats per cycle against the 0.8 that 256 beats allow. Two records
+packed into one burst take 2.25 beats, so the load fits only when about 45% of records share a burst
+with the next record of their ring. Records must therefore wait to share bursts, which is a risk to
+the latency target below. top_latency measures this wait, and a miss of the target is listed.
 
 Latency is counted from the cycle in which a message's last byte is accepted on the winning port to
 the AW handshake of the burst that carries the first byte of its record. The target is 48 cycles in
@@ -912,17 +995,16 @@ hfh_rx_parse                                        5
 hfh_frame                                           4
 lane arbitration                                    2
 hfh_seq pipeline                                    5
-hfh_fanout                                          3
+hfh_fanout                                          2
 hfh_sched                                           2
 hfh_ring to the AW handshake                        4
-total without queueing                              25
+total without queueing                              24
 lane arbitration queueing, both ports at line rate  up to 6
 grant and write slot wait, 256 slots at 1 us        up to 10
-budget                                              41
+budget                                              40
 ==================================================  ========
 
-The rows leave 7 cycles of margin. The slot row assumes the packing discussed above, which the beat
-limit makes necessary, and the latency test measures the real wait.
+The rows leave 8 cycles of margin. The slot row assumes the packing discussed above.
 
 Decisions forced by the protocol models
 ---------------------------------------

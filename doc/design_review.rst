@@ -29,17 +29,17 @@ specification that state it.
      - In packet sequencing a ring whose queue freed in mid-packet got the tail of a packet without its head or a GAP record, and a quota refusal in mid-packet turned the other line's copy of the refused message into a duplicate.
      - high
      - hfh_fanout drops whole packets per ring, and a refusal inside a packet discards the packet's held messages so the whole packet is recovered (Progress rules, hfh_fanout).
-     - fanout_queues (planned), top_packet_mode (not yet written)
+     - fanout, top_packet_mode (not yet written)
    * - D4
      - A short message on A completed behind a long one in hfh_frame's output, so B's later copy reached the arbiter first and won.
      - medium
      - hfh_frame pushes each descriptor when its message completes, apart from the data, and the arbiter merges the ports by stamp (hfh_frame, Lane arbitration).
-     - frame_split (planned), top_long_short (not yet written)
+     - frame, top_long_short (not yet written)
    * - D5
      - The master-link budget counted message bytes, but a 24-byte message makes a 48-byte record, so four rings subscribed to one line of minimum messages need about 172 Gb/s against 131 Gb/s.
      - high
      - Guarantees are stated in record bytes, delivery sheds load per ring with exact GAP records, and hfh_regs refuses rates beyond the sustained rate (Budgets).
-     - sched_classes (planned), top_overload (not yet written)
+     - sched, top_overload (not yet written)
    * - D6
      - A moved to a new session while B still sent the old one, so each B message looked like another change, and the changes back and forth delivered messages twice.
      - high
@@ -54,7 +54,7 @@ specification that state it.
      - A reset after an AW and two of four W beats left the interconnect expecting two beats and holding responses, which then completed and retired new bursts.
      - high
      - The block reset is ARESETn of both AXI interfaces, QUIESCE drains writes before a reset of the block alone, and the inputs discard up to the next tlast after reset (Reset and disable).
-     - ring_writes (planned), top_reset (not yet written)
+     - ring, top_reset (not yet written)
    * - D9
      - A 20,000-message response for lane 0 waited behind lane 0's ports, and lane 1's responses queued behind it in frame 4 until lane 1's channel exhausted its quota.
      - medium
@@ -64,12 +64,12 @@ specification that state it.
      - With both lines delivering the same large frames back to back, a lane saw 1.23 events per cycle and the last message of a 1,500-byte frame waited 22 to 31 cycles.
      - high
      - The arbiter drops duplicates below its copy of E without a slot, and the frame FIFOs absorb back-to-back bursts at a cost in latency (Lane arbitration, Budgets).
-     - frame_split (planned), top_back_to_back (not yet written)
+     - frame, top_back_to_back (not yet written)
    * - D11
      - With one burst per 48-byte record at 80% load, 64 slots were used up in 107 cycles while the first response came at cycle 320, so records waited up to 213 cycles for their AW.
      - high
      - hfh_ring packs waiting records, paces issue and gives a free slot to the oldest waiting record, and the latency budget has a slot-wait row (hfh_ring, Budgets).
-     - ring_writes (planned), top_latency (not yet written)
+     - ring, top_latency (not yet written)
    * - D12
      - Holds and drains on both lanes needed eight link RAM accesses per cycle from a two-port macro.
      - high
@@ -79,7 +79,7 @@ specification that state it.
      - A bit error in the session id or sequence number of a frame whose first messages were already released switched the channel to a false session or opened a gap to a false position, after which every real message was dropped.
      - high
      - Messages that would change the session, synchronize the channel or reach or pass H stay provisional until their packet closes, and hfh_frame closes every packet with a last or an aborted descriptor (Packet close, Session change).
-     - frame_split (planned), seq_judge and top_corrupt_frame (not yet written)
+     - frame, seq_judge and top_corrupt_frame (not yet written)
    * - F2
      - B lagged A, A lost the last message of a session and changed session at once, so B's copy arrived as stale and the message was lost without a GAP record.
      - high
@@ -89,12 +89,12 @@ specification that state it.
      - Draining 2,304 recovered short messages to two rings needed 96 record bytes per cycle against 51.2, so the queues overflowed within about 275 cycles and dropped other channels' messages too.
      - high
      - hfh_fanout exports a backlog flag per ring, and hfh_gap pauses a drain for at most 2,048 cycles while a subscribed ring with host space is backlogged, never holding live messages (Progress rules).
-     - fanout_queues (planned), gap_runs and top_drain_pause (not yet written)
+     - fanout, gap_runs and top_drain_pause (not yet written)
    * - F4
      - Two overloaded rings always held urgent GAP records, and because the urgent class is served first the other 14 rings fell below their guaranteed minimums.
      - high
      - A token bucket per ring limits urgent service, urgent bytes are charged to the deficit, and the urgent rates count in the rate rule (hfh_sched).
-     - sched_classes (planned), top_urgent_overload (not yet written)
+     - sched, top_urgent_overload (not yet written)
    * - F5
      - A tail gap kept growing after its context stored its range, and the responses filled only that range until the retries ran out, so the rest was marked lost without ever being requested.
      - high
@@ -104,4 +104,4 @@ specification that state it.
      - At 1 us write latency 64 slots allow one burst per five cycles, so with 16 low-latency rings each ring got a slot only every 80 cycles, beyond the 48-cycle target.
      - high
      - The write tracker holds 256 bursts and 256 beats and the slot-wait row is recomputed, and the beat limit still needs records packed two to a burst (hfh_ring, Budgets).
-     - ring_writes (planned), top_latency (not yet written)
+     - ring, top_latency (not yet written)

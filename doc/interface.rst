@@ -171,6 +171,9 @@ is counted under ``MAC_ERROR`` or ``LENGTH``, and framing treats its last beat
 as an error (see `Framing errors`_). A frame that passes every row is counted
 in ``PORT.FRAMES``.
 
+No maximum frame length is enforced, so a 9,018-byte jumbo frame is accepted
+like any other.
+
 After reset each port discards beats up to and including the next ``tlast``
 without counting them, because it cannot tell whether a frame started in reset.
 
@@ -201,11 +204,10 @@ lookup      returns ``GROUP_OK`` with the entry's channel and line, or ``GROUP_M
 
 An entry in the stash stays there after a way of its set frees up. A frame is
 looked up once, when its UDP destination port has arrived. Commands run in
-cycles between frame lookups, and each command is atomic. A lookup in the same
-cycle as a command on the same key sees the table either before or after the
-command, and the order between the two is free. Commands are issued through the
-port registers (see `Port block`_), where the register block also refuses an
-insert that would break the pair rule with status ``PAIR``.
+cycles between frame lookups, and the outcome of a command that meets a lookup
+is given in `Concurrency`_. Commands are issued through the port registers (see
+`Port block`_), where the register block also refuses an insert that would
+break the pair rule with status ``PAIR``.
 
 Both lines of a channel must be mapped on ports of one pair, ports 0 and 1
 (lane 0) or ports 2 and 3 (lane 1), because a channel is sequenced in the lane
@@ -285,11 +287,12 @@ it is flagged first and last in packet.
 Framing errors
 ~~~~~~~~~~~~~~
 
-A message is released to sequencing as soon as its last byte has arrived. An
-error ends the packet. The message in progress and the rest of the packet are
-dropped, and messages already released stand. The packet is counted once, under
-the first of these rows that applies, in the drop counters of its port, or of
-the recovery stream for responses.
+A message is released to sequencing as soon as its last byte has arrived,
+unless that byte lies in the beat that ingress flags with an error. An error
+ends the packet. The message in progress and the rest of the packet are
+dropped, and messages already released stand. Framing reports the packet once,
+under the first error it finds as the bytes arrive, and under the upper row of
+this table when two are found at the same point.
 
 ==================  ============================================================================
 Reason              Condition
@@ -303,6 +306,14 @@ Reason              Condition
 ``OVERRUN``         framing cannot keep up with the port, see `Message size`_
 error on last beat  a MAC error or truncation reported by ingress (counted there, not here)
 ==================  ============================================================================
+
+A framing error found in the same beat as an error on the last beat gives way
+to it. A framing row is counted in the drop counters of the packet's port, or
+of the recovery stream for responses. An error on the last beat is counted only
+where it is detected, under ``MAC_ERROR`` or ``LENGTH`` of the port or under
+``RESPONSE_ERROR``. A packet whose framing error was found in an earlier beat
+than the error beat is therefore counted twice, once under the framing row and
+once under the error.
 
 When bytes remain after the count-th message, that message has been released
 without the last-in-packet flag. The end-of-session packet of some feeds, which
@@ -378,14 +389,16 @@ Mode        Lines used
 ``B_ONLY``  line B, messages of line A are ignored and not counted
 ==========  ====================================================================
 
-The arrival of a message is the cycle in which the beat holding its last byte is
-accepted on its MAC stream. Of two messages, the one that arrived first is
-judged first, and at equal arrival the one from the lower port. Messages of one
-port keep their stream order. This holds at message granularity, so packets of
-the two lines that overlap in part are split, and each message goes to the copy
-that arrived first. Recovery messages (line R) enter the lane when the lane has
-a free slot, and between a recovery copy and a line copy of one position either
-may win. Heartbeats follow the same rules as messages.
+The arrival of a message is the cycle in which its last byte reaches framing. It
+follows from the cycles in which the beats of its frame are accepted on the MAC
+stream, by the ingress timing rules of the Hibbing-FH architecture
+specification, section hfh_rx_parse. Of two messages, the one that arrived first
+is judged first, and at equal arrival the one from the lower port. Messages of
+one port keep their stream order. This holds at message granularity, so packets
+of the two lines that overlap in part are split, and each message goes to the
+copy that arrived first. Recovery messages (line R) enter the lane when the lane
+has a free slot, and between a recovery copy and a line copy of one position
+either may win. Heartbeats follow the same rules as messages.
 
 Judging a message
 ~~~~~~~~~~~~~~~~~
@@ -432,7 +445,9 @@ without error, the pending messages of the packet are judged again in packet
 order, as if they arrived in the cycle of the close, and their effects are
 applied. When the packet is aborted, its provisional messages and their effects
 are discarded, and their positions stay open for the other line or recovery.
-Messages at E of the current session are never provisional.
+Messages at E of the current session are never provisional. A packet holds at
+most 512 provisional messages. Its later messages that would be provisional
+are refused and counted in REFUSED, and their positions stay open.
 
 As a consequence, when one line's packet holds positions above H, a copy of
 those positions from the other line that reaches E first is delivered first,
@@ -550,8 +565,10 @@ Packet sequencing
 With a profile that counts packets, positions are packet numbers. First arrival
 is judged per packet, gaps and GAP records name packet numbers, and a packet
 that was cut short on the winning line is completed by index from the other line
-or by recovery. Every record of the channel carries the packet-sequencing flag,
-and message records carry their index.
+or by recovery. A quota refusal inside a packet discards the messages of that
+packet held so far, so the packet number stays missing and is recovered whole.
+Every record of the channel that sequencing releases carries the
+packet-sequencing flag, and message records carry their index.
 
 Reorder buffer
 ~~~~~~~~~~~~~~
@@ -566,13 +583,14 @@ is at most the total and the channel's use plus *k* is at most
 REFUSED, and its position is left inside or at the tail of a gap, so it is
 recovered like any other loss. The buffer never stalls ingress.
 
-A message at E that fills the head gap is delivered without entering the
-buffer, so recovery never waits for buffer space. When the head gap closes, the
-run behind it drains in position order, and the channel is draining until the
-run is empty. Messages arriving at E meanwhile join the end of the drain. A
-drain pauses while a ring subscribed to the channel, that has host space, has a
-queue more than half full, for at most 2,048 cycles per pause, and live
-messages of other channels never wait for it.
+A message at E that fills the head gap of a channel that is not draining is
+delivered without entering the buffer, so recovery does not wait for buffer
+space. When the head gap closes, the run behind it drains in position order, and
+the channel is draining until the run is empty. Messages arriving at E
+meanwhile, recovered ones included, join the end of the drain and need quota
+like any other hold. A drain pauses while a ring subscribed to the channel, that
+has host space, has a queue more than half full, for at most 2,048 cycles per
+pause, and live messages of other channels never wait for it.
 
 A disabled channel is flushed. Its held messages are discarded without records,
 its cells are freed, its contexts are freed, and its later messages are dropped
@@ -615,10 +633,12 @@ not affected, and the queues never hold up sequencing. A message longer than
 8,192 bytes never fits a queue and so is never delivered.
 
 For each channel and ring, delivery keeps the next expected position and the
-epoch. Before the next item of that channel that it writes to the ring, it
-writes a GAP record naming the positions that the ring missed. The GAP
-record and the item are written together or both dropped. The expected position
-after an item is as follows.
+epoch. When a MESSAGE, HEARTBEAT, GAP or SNAP_BEGIN item of that channel is
+written to the ring with a position above the expected one, a GAP record naming
+the missed positions is written just before it. SNAP_MESSAGE and SNAP_END items
+are not checked. The GAP record and the item are written together or both
+dropped. After an item the expected position becomes the value in this table,
+except that within an epoch it never moves backwards.
 
 ===============  ==================================================================
 Item             Expected position after it
@@ -628,15 +648,19 @@ MESSAGE          position + 1 (in packet sequencing, packet number + 1 after the
 HEARTBEAT        its position
 GAP              last position of the range + 1
 SESSION          its position, and the expectation restarts without a GAP record
+SNAP_BEGIN       its position
 SNAP_END         snapshot sequence + 1
 ===============  ==================================================================
 
 The expectation also restarts without a GAP record when an item's epoch differs
-from the stored one, and when the ring is enabled. GAP records made here carry
-flag bit 4 (delivery drop). A ring drops whole packets of a channel that uses
-packet sequencing, and then its GAP record names packet numbers. A ring that
-drops any item between SNAP_BEGIN and SNAP_END drops the rest of the snapshot,
-and before its next item writes a GAP record naming the replaced range.
+from the stored one, and when the ring is enabled. GAP records made here have
+line 3, flag bit 4 (delivery drop) set and the packet-sequencing flag clear, and
+their timestamp is ``time_i`` when they are read from the queue for writing. A
+ring drops whole packets of a channel that uses packet sequencing, deciding at
+the packet's first message, and then its GAP record names packet numbers. A
+ring that drops any item between SNAP_BEGIN and SNAP_END drops the rest of the
+snapshot, and before its next item writes a GAP record naming the replaced
+range.
 
 Scheduler
 ~~~~~~~~~
@@ -655,16 +679,17 @@ One ring at a time is granted the ring writer. Classes are served in this order.
    no share. The request ring is not served in this class.
 
 Bytes served in the urgent class are taken from the urgent bucket. Every byte
-served, in any class, is taken from the guaranteed bucket, and every byte
-served outside the guaranteed class from the deficit, so urgent bytes also
-count against the weighted share. The urgent bucket holds at most 16,384 bytes,
-and the guaranteed bucket at most 16 x ``MIN_RATE`` bytes and never more than
-65,536. A ring whose queues are empty loses its deficit. A ring whose host space
-cannot take the record at the head of its queues is skipped in every class, so
-a full ring never holds a grant. Guarantees are stated in record bytes, and the
-sum of guarantees is limited by the rate rule of `Refused accesses`_. The
-request ring is served only while ``URGENT_RATE`` or its ``MIN_RATE`` is above
-0.
+served, in any class, is taken from the guaranteed bucket, and every byte served
+outside the guaranteed class from the deficit, so urgent bytes also count
+against the weighted share. The urgent bucket holds at most 16,384 bytes and
+never less than -131,072, because one grant can serve more than the bucket
+holds. The guaranteed bucket holds at most 16 x ``MIN_RATE`` bytes and never
+more than 65,536. A ring whose queues are empty loses its deficit. A ring whose
+host space cannot take the record at the head of its queues is skipped in every
+class, so a full ring never holds a grant. Guarantees are stated in record
+bytes, and the sum of guarantees is limited by the rate rule of `Refused
+accesses`_. The request ring is served only while ``URGENT_RATE`` or its
+``MIN_RATE`` is above 0.
 
 Records
 -------
@@ -930,9 +955,11 @@ Counter                        Condition
 
 ``RESPONSE_ERROR`` can also end a frame whose first messages have been released,
 which then stand as with a MAC frame. Framing errors of response packets are
-counted in ``RESPONSE_SPLIT``, ``RESPONSE_COUNT`` and ``RESPONSE_OVERRUN``. Frames that are not
-dropped are counted in ``RESPONSES``. After reset the recovery stream discards
-beats up to and including the next ``tlast``.
+counted in ``RESPONSE_SPLIT``, ``RESPONSE_COUNT`` and ``RESPONSE_OVERRUN``. The
+credit assumes messages of at least 24 bytes, and a response of shorter messages
+can end as ``RESPONSE_OVERRUN`` before it reaches its credit. Frames that are
+not dropped are counted in ``RESPONSES``. After reset the recovery stream
+discards beats up to and including the next ``tlast``.
 
 Registers
 ---------
@@ -1250,9 +1277,10 @@ Requests that meet                                Resource          Outcome
                                                                     `Configuration commit`_
 two lanes taking the last free cell               buffer quota      lane 0 gets the cell and lane 1's message is
                                                                     refused
-register write and a table lookup                 group table       commands are atomic, and the lookup sees all
-                                                                    of a command or none of it
-group insert and a lookup of the same key         group entry       order free, the frame is dropped as NO_GROUP
+group command and a lookup of the same key        group entry       order free, the lookup sees the entry either
+                                                                    before or after the command, and each entry
+                                                                    is atomic
+group insert and a lookup of the same key         group entry       as above, so the frame is dropped as NO_GROUP
                                                                     or mapped by the new entry
 ring disable and a grant to that ring             ring writer       bursts whose AW was issued complete, nothing
                                                                     more is written, and no publish is made
@@ -1347,14 +1375,16 @@ Counter                    Increments
 ``CHANNEL.DUP_B``          once per line B message dropped as a duplicate
 ``CHANNEL.DUP_R``          once per line R message dropped as a duplicate or outside every gap
 ``CHANNEL.STALE``          once per message dropped for its session id
-``CHANNEL.REFUSED``        once per message refused by the buffer quota or for needing a fifth gap
+``CHANNEL.REFUSED``        once per message refused by the buffer quota, for needing a fifth gap or
+                           beyond the provisional limit, and in packet sequencing once per held
+                           message discarded with a refused one
 ``CHANNEL.GAPS``           once per gap opened above H
 ``CHANNEL.RECOVERED``      once per line R message delivered, snapshot messages included
 ``CHANNEL.LOST``           once per GAP record made by sequencing
 ``CHANNEL.LINE_DOWN``      once per change of line A or line B from up to down
 ``RING.RECORDS``           once per record written, wrap markers excluded
 ``RING.BYTES``             by the record bytes of each record written, padding included
-``RING.DROPS``             once per item dropped for the ring by delivery
+``RING.DROPS``             once per item dropped for the ring by delivery, up to two in one cycle
 ``RING.PUBLISHES``         once per writeback issued
 ``GLOBAL.REQUESTS``        once per request record written to ring 16
 ``GLOBAL.TIMEOUTS``        once per request that timed out

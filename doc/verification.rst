@@ -18,8 +18,10 @@ recovery response frame the same way, every AXI4-Lite access, every tick and eve
 consumer returns. From these it predicts, per ring and channel, the records in order, byte for byte,
 and the statistics counters. Its parser, group hash, framing, sequencing, recovery and record layout
 follow the text of the interface specification. A message arrives in the cycle in which the beat
-holding its last byte is accepted, and the fixed latency of hfh_rx_parse keeps that order inside the
-block, so the model decides first arrival without knowing internal timing.
+holding its last byte reaches framing. hfh_rx_parse delays a beat by 4 to 6 cycles depending on how
+the payload falls across beats, so the model orders copies by the MAC cycle of their last byte, and
+where the two copies of a position complete within two cycles of each other the checker accepts
+either line as the winner.
 
 Some outcomes are left to timing by the interface specification, and the model does not predict
 them. For these the checker applies the rule instead of a value.
@@ -103,9 +105,9 @@ directed cases.
 
    * - Test
      - Checks
-   * - rx_parse_checks
-     - every row of the frame checks in order, 802.1Q and IPv4 options, payload realignment and meta, error on the last beat after forwarding, group inserts into ways and stash with each status, the set fold against the model, commands between back-to-back frames, the 5-cycle latency for every header shape, port disable at a frame boundary, discard up to tlast after reset
-   * - frame_split
+   * - rx_parse
+     - every row of the frame checks in order, 802.1Q and IPv4 options, payload realignment and meta, error on the last beat after forwarding, group inserts into ways and stash with each status, the set fold against the model, commands between back-to-back frames, the output latency rule of the architecture specification for every header shape, port disable at a frame boundary, discard up to tlast after reset
+   * - frame
      - every profile field width and byte order, count and no count, message and packet sequencing, heartbeats, session ids, FRAME_SPLIT, FRAME_COUNT and OVERRUN, the aborted descriptor after one or more messages and none before any, rollback of cut messages, stamps, back-to-back frames under the FIFO assertions, frame 4 with line R
    * - seq_judge
      - every classification row and every commit piece, heartbeats, arbiter duplicate drops and the copy lag, merge by stamp with ties, forwarding for back-to-back events of one channel, provisional commit and abort, first-packet synchronization, the 512-message table limit
@@ -117,11 +119,11 @@ directed cases.
      - one write and one read per lane per cycle, bank collisions and queue bypass, the quota formula and committed count, lowered reservations, both lanes asking in one cycle, the cell count invariant, no free-list pass after reset
    * - recov_contexts
      - pending slots with no free context, the lowest free context, credit reservation, header, session and credit checks, query after LAST and after timeout, each row of the retry table, RECOV_LOST against a changed gap, snapshot wait and continue, separate lane buffers
-   * - fanout_queues
+   * - fanout
      - multicast in the same cycles, reservation at the first flit, per-ring drops with exact GAP records, restart on epoch and enable, whole packets and whole snapshots, urgent flags, the backlog threshold, pop latency, flush on disable
-   * - sched_classes
+   * - sched
      - class order, the urgent bucket limit and its deficit charge, guaranteed buckets, weighted shares within 3% at unit level, the space_ok skip, pipelined grants
-   * - ring_writes
+   * - ring
      - record bytes and padding, wrap marker and exact end, the space rule, bursts of at most four beats inside 256 bytes with exact strobes, 256 bursts and 256 beats outstanding, per-ring order, the three publish rules and publish order, writeback and interrupt, SLVERR and DECERR, quiesce and idle, disable, write combining, ring 16 waiting for space
    * - regs_access
      - every register and access type, each refused access, the commit path and PENDING, the rate rule with urgent rates, the tick, counters with increments from several sources in one cycle, an access in the first cycle after reset
@@ -212,7 +214,7 @@ A and B splitting the same messages at different packet boundaries      seq_judg
 a retransmission overlapping both live lines and delivered messages     seq_judge, top_retransmit_overlap
 a heartbeat exposing a gap with no data                                 seq_judge, top_heartbeat_gap
 a session change with a request outstanding                             seq_session, recov_contexts, top_session_request
-a record ending exactly at the ring end, and one needing a wrap marker  ring_writes, top_ring_end
+a record ending exactly at the ring end, and one needing a wrap marker  ring, top_ring_end
 ======================================================================  ================================================
 
 Reset tests
@@ -252,14 +254,14 @@ both lanes reading one bank, write queue bypass               hfh_buf       buf_
 pending slot with every context busy                          hfh_recov     recov_contexts
 each retry table row, snapshot wait, continue                 hfh_recov     recov_contexts, top_growing_gap
 response dropped for each header reason                       hfh_recov     recov_contexts
-GAP record after a ring drop, packet and snapshot drop        hfh_fanout    fanout_queues, top_overload
-backlog set and cleared                                       hfh_fanout    fanout_queues
-grant in each class, urgent bucket empty with urgent queued   hfh_sched     sched_classes, top_urgent_overload
-256 bursts and 256 beats outstanding                          hfh_ring      ring_writes, top_latency
-wrap marker, exact end, each publish rule                     hfh_ring      ring_writes, top_ring_end
-write error, quiesce with writes outstanding                  hfh_ring      ring_writes, top_reset
-each frame check row, stash insert, GROUP_FULL                hfh_rx_parse  rx_parse_checks
-aborted descriptor, OVERRUN                                   hfh_frame     frame_split, top_back_to_back
+GAP record after a ring drop, packet and snapshot drop        hfh_fanout    fanout, top_overload
+backlog set and cleared                                       hfh_fanout    fanout
+grant in each class, urgent bucket empty with urgent queued   hfh_sched     sched, top_urgent_overload
+256 bursts and 256 beats outstanding                          hfh_ring      ring, top_latency
+wrap marker, exact end, each publish rule                     hfh_ring      ring, top_ring_end
+write error, quiesce with writes outstanding                  hfh_ring      ring, top_reset
+each frame check row, stash insert, GROUP_FULL                hfh_rx_parse  rx_parse
+aborted descriptor, OVERRUN                                   hfh_frame     frame, top_back_to_back
 reset in each state of each unit                              every unit    the unit tests, top_reset
 ============================================================  ============  ==================================
 
