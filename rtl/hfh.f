@@ -17,3 +17,12 @@ rtl/hfh_fanout_queue.sv
 rtl/hfh_fanout_lane.sv
 rtl/hfh_fanout.sv
 rtl/hfh_sched.sv
+rtl/hfh_ring_space.sv
+rtl/hfh_ring_pop.sv
+rtl/hfh_ring_format.sv
+rtl/hfh_ring_stage.sv
+rtl/hfh_ring_burst.sv
+rtl/hfh_ring_track.sv
+rtl/hfh_ring_wdata.sv
+rtl/hfh_ring_publish.sv
+rtl/hfh_ring.sv
