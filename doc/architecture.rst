@@ -156,17 +156,19 @@ when an error cut the packet after at least one descriptor was pushed, or with n
 when it was cut before any. Messages pushed before an abort stand. An aborted descriptor carries the
 packet's channel, line and port, and its other fields are unspecified.
 
-A packet cut short gives one drop pulse. When a packet has both a framing error and an error beat,
-the pulse carries the framing reason if that error was found in an earlier beat, and MAC_ERROR
-otherwise. hfh_regs counts only the framing reasons from this pulse (see `Configuration and
-commit`_).
+A packet cut short by a framing error (FRAME_SPLIT, FRAME_COUNT or OVERRUN) gives one drop pulse
+with that reason. An error on the last beat gives no pulse, because ingress has counted it. When a
+packet has both, the pulse is given only if the framing error was found in an earlier beat.
 
 The descriptor FIFO (CFG.port_desc_depth entries) and the beat FIFO (CFG.port_beat_depth beats) sit
 behind hfh_ram_1r1w and are written without backpressure. A message's beats become visible to the
 reader only when its descriptor is pushed, and a message cut short is rolled back. Together they
 hold a full 1,500-byte frame of 24-byte messages (60 descriptors and 60 beats) with nothing read.
-When framing has no room for the next message, the packet ends as an OVERRUN error, so the FIFOs
-cannot overflow and their assertions check it.
+When framing has no room for the next beat or descriptor, the packet ends as an OVERRUN error, so the
+FIFOs cannot overflow and their assertions check it. Room is judged from the registered pointers
+alone, and a message that is not the last of its packet needs two free descriptor entries, so the
+aborted descriptor of a packet cut later always fits. A single message longer than the beat FIFO
+(8,192 bytes) therefore always ends as OVERRUN.
 
 =================  ===  =======================================  ==============================================================================================================================
 Port               Dir  Type                                     Description
@@ -177,7 +179,7 @@ channel_profile_i  in   logic [ProfileW-1:0] [CFG.num_channels]  committed profi
 cycle_i            in   logic [StampW-1:0]                       free-running cycle count
 desc_o             out  hfh_message_t                            one per message, heartbeat or aborted packet (desc_valid_o, desc_ready_i)
 beat_o             out  hfh_beat_t                               message beats, last set on a message's last beat (beat_valid_o, beat_ready_i)
-drop_reason_o      out  hfh_drop_e                               FRAME_SPLIT, FRAME_COUNT, OVERRUN, or MAC_ERROR after an error on the last beat (drop_valid_o), one pulse per packet cut short
+drop_reason_o      out  hfh_drop_e                               FRAME_SPLIT, FRAME_COUNT or OVERRUN (drop_valid_o), one pulse per packet cut short by framing
 busy_o             out  logic                                    a packet is in progress, for COMMIT.PENDING
 =================  ===  =======================================  ==============================================================================================================================
 

@@ -90,26 +90,6 @@ module hfh_frame
       .packet_o       (packet)
   );
 
-  // descriptors, commit and drops
-  logic                  push;
-  hfh_pkg::hfh_message_t descriptor;
-  logic                  commit;
-  logic                  rollback;
-
-  hfh_frame_event u_event (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .event_valid_i(event_valid),
-      .event_i      (split_event),
-      .packet_i     (packet),
-      .push_o       (push),
-      .descriptor_o (descriptor),
-      .commit_o     (commit),
-      .rollback_o   (rollback),
-      .drop_valid_o (drop_valid_o),
-      .drop_reason_o(drop_reason_o)
-  );
-
   // 64-byte beats
   logic               beat_write     [2];
   hfh_pkg::hfh_beat_t beat_write_data[2];
@@ -122,6 +102,39 @@ module hfh_frame
       .write_o      (beat_write),
       .write_beat_o (beat_write_data)
   );
+
+  // descriptors, commit and drops
+  logic                  beat_room   [2];
+  logic                  desc_room   [2];
+  logic                  beat_enable;
+  logic                  push;
+  hfh_pkg::hfh_message_t descriptor;
+  logic                  commit;
+  logic                  rollback;
+
+  hfh_frame_event u_event (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .event_valid_i(event_valid),
+      .event_i      (split_event),
+      .packet_i     (packet),
+      .beat_write_i (beat_write),
+      .beat_room_i  (beat_room),
+      .desc_room_i  (desc_room),
+      .beat_enable_o(beat_enable),
+      .push_o       (push),
+      .descriptor_o (descriptor),
+      .commit_o     (commit),
+      .rollback_o   (rollback),
+      .drop_valid_o (drop_valid_o),
+      .drop_reason_o(drop_reason_o)
+  );
+
+  // beats of a packet cut short are not written
+  logic beat_store[2];
+
+  assign beat_store[0] = beat_write[0] && beat_enable;
+  assign beat_store[1] = beat_write[1] && beat_enable;
 
   // output queues
   logic                  desc_write     [2];
@@ -145,7 +158,8 @@ module hfh_frame
       .rollback_i  (1'b0),
       .out_valid_o (desc_valid_o),
       .out_o       (desc_o),
-      .out_ready_i (desc_ready_i)
+      .out_ready_i (desc_ready_i),
+      .room_o      (desc_room)
   );
 
   hfh_frame_fifo #(
@@ -155,13 +169,14 @@ module hfh_frame
   ) u_beat_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .write_i     (beat_write),
+      .write_i     (beat_store),
       .write_data_i(beat_write_data),
       .commit_i    (commit),
       .rollback_i  (rollback),
       .out_valid_o (beat_valid_o),
       .out_o       (beat_o),
-      .out_ready_i (beat_ready_i)
+      .out_ready_i (beat_ready_i),
+      .room_o      (beat_room)
   );
 
 `ifndef SYNTHESIS
@@ -171,7 +186,7 @@ module hfh_frame
   logic [OpenW-1:0] open_beats_q;
   logic [OpenW-1:0] open_beats;
 
-  assign open_beats = open_beats_q + OpenW'(beat_write[0]) + OpenW'(beat_write[1]);
+  assign open_beats = open_beats_q + OpenW'(beat_store[0]) + OpenW'(beat_store[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,7 +224,7 @@ module hfh_frame
 
   last_beat_commits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (beat_write[0] && beat_write_data[0].last) || beat_write[1] |-> commit || rollback);
+      (beat_store[0] && beat_write_data[0].last) || beat_store[1] |-> commit || rollback);
 
   port_meta_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -13,7 +13,8 @@ module hfh_frame_fifo #(
     input  logic  rollback_i,
     output logic  out_valid_o,
     output data_t out_o,
-    input  logic  out_ready_i
+    input  logic  out_ready_i,
+    output logic  room_o      [2]
 );
 
   localparam int unsigned BankBits = $clog2(BANKS);
@@ -131,6 +132,15 @@ module hfh_frame_fifo #(
 
   assign out_valid_o = out_valid_q;
   assign out_o = out_q;
+
+  // Room for one or two more writes, committed or not, is taken from the registered pointers.
+  // An entry read in this cycle still counts as used, which keeps the read handshake out of the
+  // full check.
+  logic [PtrW-1:0] used;
+
+  assign used = write_q - read_q;
+  assign room_o[0] = used < PtrW'(DEPTH);
+  assign room_o[1] = used < PtrW'(DEPTH - 1);
 
 `ifndef SYNTHESIS
   banks_a :

@@ -7,6 +7,10 @@ module tb_frame_smoke;
   localparam int unsigned LatencyLimit = 4;
   localparam int unsigned TestPort = 1;
 
+  // Committed entries can also wait in the output register and the read register of a queue.
+  // The model refuses a case whose outcome would depend on them.
+  localparam int unsigned QueueSlack = 2;
+
   localparam int unsigned MoldProfile = 2;
   localparam int unsigned LittleProfile = 5;
   localparam int unsigned OpenProfile = 7;
@@ -31,6 +35,7 @@ module tb_frame_smoke;
     logic         [         7:0] generation;
     bit                          error;
     bit                          timed;
+    bit                          beats_held;
     int unsigned                 beat_gap;
     byte unsigned                payload         [$];
     int unsigned                 arrival         [$];
@@ -43,6 +48,7 @@ module tb_frame_smoke;
       generation = 8'($urandom);
       error = 1'b0;
       timed = 1'b1;
+      beats_held = 1'b0;
       beat_gap = 0;
     endfunction
 
@@ -70,6 +76,7 @@ module tb_frame_smoke;
     hfh_beat_t    beats      [$];
     int unsigned  beat_kind  [$];
     int unsigned  beat_ready [$];
+    int           stamp_low  [$];
     bit           dropped;
     hfh_drop_e    reason;
   endclass
@@ -263,6 +270,7 @@ module tb_frame_smoke;
     bit                             has_count;
     int unsigned                    start;
     int unsigned                    released;
+    int unsigned                    queued;
     bit                             done;
     bit                             failed;
     hfh_drop_e                      reason;
@@ -307,6 +315,7 @@ module tb_frame_smoke;
     template.generation = packet.generation;
 
     released = 0;
+    queued = 0;
     done = 1'b0;
     failed = 1'b0;
     reason = DROP_FRAME_SPLIT;
@@ -331,6 +340,7 @@ module tb_frame_smoke;
         heartbeat.last_in_packet = 1'b1;
         result.descriptors.push_back(heartbeat);
         result.arrivals.push_back(packet.arrival[packet.arrival.size()-1]);
+        result.stamp_low.push_back(-1);
         done = 1'b1;
       end
     end else if (has_count && count == 0) begin
@@ -370,6 +380,25 @@ module tb_frame_smoke;
           break;
         end
 
+        // A message that the beat queue cannot hold ends the packet. Beats of earlier messages
+        // count only when the reader holds beat_ready low for the whole packet.
+        begin
+          int unsigned beats;
+          int unsigned waiting;
+          beats   = (length + BeatBytes - 1) / BeatBytes;
+          waiting = packet.beats_held ? queued : 0;
+          if (waiting + beats > CFG.port_beat_depth + QueueSlack) begin
+            failed = 1'b1;
+            reason = DROP_OVERRUN;
+            break;
+          end
+          if (waiting + beats > CFG.port_beat_depth) begin
+            $fatal(1, "TEST FAILED: testbench case of %0d beats is too close to the queue depth",
+                   waiting + beats);
+          end
+          queued += beats;
+        end
+
         // the message is complete and released
         whole = last == size - 1;
         flagged_last = whole && !(has_count && released + 1 < count);
@@ -386,6 +415,7 @@ module tb_frame_smoke;
           message.last_in_packet = flagged_last;
           result.descriptors.push_back(message);
           result.arrivals.push_back(packet.arrival[last/Lanes]);
+          result.stamp_low.push_back(-1);
           for (int unsigned base = 0; base < length; base += BeatBytes) begin
             hfh_beat_t expected;
             expected = '0;
@@ -425,6 +455,10 @@ module tb_frame_smoke;
         abort.aborted = 1'b1;
         result.descriptors.push_back(abort);
         result.arrivals.push_back(packet.arrival[packet.arrival.size()-1]);
+
+        // a full queue is found at a beat the model does not predict, so any beat of the
+        // packet can give the stamp
+        result.stamp_low.push_back((reason == DROP_OVERRUN) ? int'(packet.arrival[0]) : -1);
       end
     end
     return result;
@@ -434,6 +468,7 @@ module tb_frame_smoke;
   hfh_message_t expected_descriptors     [$];
   int unsigned  expected_arrivals        [$];
   bit           expected_timed           [$];
+  int           expected_stamp_low       [$];
   hfh_beat_t    expected_beats           [$];
   int unsigned  expected_beat_kind       [$];
   int unsigned  expected_beat_ready      [$];
@@ -443,6 +478,7 @@ module tb_frame_smoke;
   int unsigned  descriptors_seen = 0;
   int unsigned  beats_seen = 0;
   int unsigned  drops_seen = 0;
+  int unsigned  overruns_seen = 0;
   int unsigned  latency_max = 0;
   int unsigned  latency_samples = 0;
   int unsigned  beat_latency_min         [3] = '{0, 1000, 1000};
@@ -466,6 +502,18 @@ module tb_frame_smoke;
         value.aborted, value.session, value.request_context, value.generation, value.timestamp);
   endfunction
 
+  // a stamp given as a range must lie between the first and the last beat of the packet
+  function automatic bit stamp_fits(hfh_message_t value, hfh_message_t expected,
+                                    int unsigned arrival, int low);
+    logic [StampW-1:0] offset;
+    logic [StampW-1:0] span;
+    if (low < 0) return value === expected;
+    offset = value.stamp - StampW'(low);
+    span = StampW'(arrival) - StampW'(low);
+    expected.stamp = value.stamp;
+    return value === expected && offset <= span;
+  endfunction
+
   always @(negedge clk) begin
     if (rst_n) begin
       desc_ready = ($urandom_range(1, 100) <= desc_ready_percent);
@@ -480,7 +528,9 @@ module tb_frame_smoke;
             show("got", desc);
             $fatal(1, "TEST FAILED: unexpected descriptor at cycle %0d", now);
           end
-          if (desc !== expected_descriptors[0]) begin
+          if (!stamp_fits(
+                  desc, expected_descriptors[0], expected_arrivals[0], expected_stamp_low[0]
+              )) begin
             show("got", desc);
             show("expected", expected_descriptors[0]);
             $fatal(1, "TEST FAILED: descriptor mismatch at cycle %0d", now);
@@ -498,6 +548,7 @@ module tb_frame_smoke;
           void'(expected_descriptors.pop_front());
           void'(expected_arrivals.pop_front());
           void'(expected_timed.pop_front());
+          void'(expected_stamp_low.pop_front());
         end
       end
 
@@ -537,6 +588,7 @@ module tb_frame_smoke;
             $fatal(1, "TEST FAILED: drop %s, expected %s, at cycle %0d", drop_reason.name(),
                    expected_drops[0].name(), now);
           end
+          if (drop_reason == DROP_OVERRUN) overruns_seen++;
           void'(expected_drops.pop_front());
         end
       end
@@ -585,6 +637,7 @@ module tb_frame_smoke;
         expected_descriptors.push_back(result.descriptors[i]);
         expected_arrivals.push_back(result.arrivals[i]);
         expected_timed.push_back(packet.timed && !result.descriptors[i].aborted);
+        expected_stamp_low.push_back(result.stamp_low[i]);
       end
       foreach (result.beats[i]) begin
         expected_beats.push_back(result.beats[i]);
@@ -699,6 +752,56 @@ module tb_frame_smoke;
     return packet;
   endfunction
 
+  // a packet cut short is checked as a prefix of its clean outcome, then an abort
+  task automatic check_cut(packet_c packet, string label, bit stamp_known, int unsigned fewest,
+                           int unsigned most);
+    int unsigned released;
+    int unsigned beats_expected;
+
+    if (overrun_drops.size() != 1 || overrun_drops[0] != DROP_OVERRUN) begin
+      $fatal(1, "TEST FAILED: %s gave %0d drops", label, overrun_drops.size());
+    end
+    if (overrun_descriptors.size() < 2) begin
+      $fatal(1, "TEST FAILED: %s gave %0d descriptors", label, overrun_descriptors.size());
+    end
+    released = overrun_descriptors.size() - 1;
+    if (released < fewest || released > most || released >= overrun_outcome.descriptors.size()) begin
+      $fatal(1, "TEST FAILED: %s released %0d messages, expected %0d to %0d", label, released,
+             fewest, most);
+    end
+    beats_expected = 0;
+    for (int unsigned k = 0; k < released; k++) begin
+      if (overrun_descriptors[k] !== overrun_outcome.descriptors[k]) begin
+        show("got", overrun_descriptors[k]);
+        show("expected", overrun_outcome.descriptors[k]);
+        $fatal(1, "TEST FAILED: %s descriptor %0d", label, k);
+      end
+      beats_expected += (overrun_outcome.descriptors[k].length + BeatBytes - 1) / BeatBytes;
+    end
+    if (!overrun_descriptors[released].aborted
+        || overrun_descriptors[released].kind != KIND_NONE
+        || overrun_descriptors[released].index != IndexW'(released)
+        || (stamp_known
+            && overrun_descriptors[released].stamp != StampW'(packet.arrival[packet.arrival.size()-1]))) begin
+      show("got", overrun_descriptors[released]);
+      $fatal(1, "TEST FAILED: %s does not end with an abort", label);
+    end
+    if (overrun_beats.size() != beats_expected) begin
+      $fatal(1, "TEST FAILED: %s gave %0d beats, expected %0d", label, overrun_beats.size(),
+             beats_expected);
+    end
+    foreach (overrun_beats[k]) begin
+      if (overrun_beats[k] !== overrun_outcome.beats[k]) begin
+        $fatal(1, "TEST FAILED: %s beat %0d", label, k);
+      end
+    end
+    $display("%s released %0d of %0d messages", label, released,
+             overrun_outcome.descriptors.size());
+    overrun_descriptors.delete();
+    overrun_beats.delete();
+    overrun_drops.delete();
+  endtask
+
   // stimulus
   int unsigned seed;
 
@@ -804,50 +907,77 @@ module tb_frame_smoke;
     // a flood of 2-byte messages overruns framing
     begin
       int unsigned fields[$];
-      int unsigned released;
-      int unsigned beats_expected;
-
       repeat (600) fields.push_back(2);
       packet = open_packet(500, fields);
       overrun_mode = 1'b1;
       send(packet, 0);
       idle(3000);
       overrun_mode = 1'b0;
+      check_cut(packet, "overrun packet", 1'b1, 1, overrun_outcome.descriptors.size() - 1);
+    end
 
-      if (overrun_drops.size() != 1 || overrun_drops[0] != DROP_OVERRUN) begin
-        $fatal(1, "TEST FAILED: overrun packet gave %0d drops", overrun_drops.size());
+    // a message longer than the beat queue, in a jumbo packet
+    begin
+      int unsigned beats_before;
+      int unsigned descriptors_before;
+      int unsigned overruns_before;
+      beats_before = beats_seen;
+      descriptors_before = descriptors_seen;
+      overruns_before = overruns_seen;
+      packet = mold_packet(9100, '{9000});
+      packet.timed = 1'b0;
+      send(packet, 30);
+      drain();
+      if (overruns_seen != overruns_before + 1 || descriptors_seen != descriptors_before
+          || beats_seen != beats_before) begin
+        $fatal(1, "TEST FAILED: long message gave %0d overruns, %0d descriptors, %0d beats",
+               overruns_seen - overruns_before, descriptors_seen - descriptors_before,
+               beats_seen - beats_before);
       end
-      released = overrun_descriptors.size() - 1;
-      if (overrun_descriptors.size() < 2 || released >= overrun_outcome.descriptors.size()) begin
-        $fatal(1, "TEST FAILED: overrun packet gave %0d descriptors", overrun_descriptors.size());
+      $display("9000-byte message dropped as OVERRUN");
+    end
+
+    // a long second message behind the unread beats of the first
+    begin
+      int unsigned waited;
+      int unsigned overruns_before;
+      overruns_before = overruns_seen;
+      beat_ready_percent = 0;
+      packet = mold_packet(9200, '{2000, 7000, 24});
+      packet.timed = 1'b0;
+      packet.beats_held = 1'b1;
+      send(packet, 30);
+      waited = 0;
+      while (expected_descriptors.size() != 0 || expected_drops.size() != 0) begin
+        @(negedge clk);
+        waited++;
+        if (waited > 2000) $fatal(1, "TEST FAILED: stalled packet did not end");
       end
-      beats_expected = 0;
-      for (int unsigned k = 0; k < released; k++) begin
-        if (overrun_descriptors[k] !== overrun_outcome.descriptors[k]) begin
-          show("got", overrun_descriptors[k]);
-          show("expected", overrun_outcome.descriptors[k]);
-          $fatal(1, "TEST FAILED: overrun packet descriptor %0d", k);
-        end
-        beats_expected += (overrun_outcome.descriptors[k].length + BeatBytes - 1) / BeatBytes;
+      if (expected_beats.size() != (2000 + BeatBytes - 1) / BeatBytes) begin
+        $fatal(1, "TEST FAILED: %0d beats expected from the first message", expected_beats.size());
       end
-      if (!overrun_descriptors[released].aborted
-          || overrun_descriptors[released].kind != KIND_NONE
-          || overrun_descriptors[released].index != IndexW'(released)
-          || overrun_descriptors[released].stamp != StampW'(packet.arrival[packet.arrival.size()-1])) begin
-        show("got", overrun_descriptors[released]);
-        $fatal(1, "TEST FAILED: overrun packet does not end with an abort");
+      beat_ready_percent = 100;
+      drain();
+      if (overruns_seen != overruns_before + 1) begin
+        $fatal(1, "TEST FAILED: stalled packet gave %0d overruns", overruns_seen - overruns_before);
       end
-      if (overrun_beats.size() != beats_expected) begin
-        $fatal(1, "TEST FAILED: overrun packet gave %0d beats, expected %0d", overrun_beats.size(),
-               beats_expected);
-      end
-      foreach (overrun_beats[k]) begin
-        if (overrun_beats[k] !== overrun_outcome.beats[k]) begin
-          $fatal(1, "TEST FAILED: overrun packet beat %0d", k);
-        end
-      end
-      $display("overrun packet released %0d of %0d messages", released,
-               overrun_outcome.descriptors.size());
+      $display("second message dropped as OVERRUN behind unread beats");
+    end
+
+    // 24-byte messages while the descriptor reader is stalled
+    begin
+      int unsigned lengths[$];
+      repeat (80) lengths.push_back(24);
+      packet = mold_packet(9300, lengths);
+      packet.timed = 1'b0;
+      desc_ready_percent = 0;
+      overrun_mode = 1'b1;
+      send(packet, 30);
+      desc_ready_percent = 100;
+      idle(300);
+      overrun_mode = 1'b0;
+      check_cut(packet, "descriptor queue packet", 1'b0, CFG.port_desc_depth - 1,
+                CFG.port_desc_depth + QueueSlack);
     end
 
     // the unit is idle and still works after the overrun
