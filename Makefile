@@ -33,7 +33,7 @@ elab_script = read_slang -f $(1) --top $(2); hierarchy -check -top $(2); proc; \
   select -assert-none t:\$$*latch* $(LATCH_WAIVED); flatten; check -assert; \
   setundef -anyconst; select -assert-none t:\$$anyconst %co %co t:\$$buf %i %co:+[Y] w:* %i
 
-.PHONY: all lint format format-check test elab mutants mutants-ci model clean FORCE
+.PHONY: all lint format format-check test elab mutants mutants-ci model counterexample clean FORCE
 
 all: lint test elab
 
@@ -137,9 +137,8 @@ mutants-ci:
 
 # protocol models
 
-model:
-	@if [ ! -f dv/model/Makefile ]; then echo "make model: dv/model/Makefile does not exist" >&2; exit 1; fi
-	@$(MAKE) -C dv/model
+model counterexample:
+	@$(MAKE) -C dv/model $@
 
 clean:
 	rm -rf $(BUILD)

@@ -1011,4 +1011,12 @@ The rows leave 8 cycles of margin. The slot row assumes the packing discussed ab
 Decisions forced by the protocol models
 ---------------------------------------
 
-The protocol models are run by make model, and no result of theirs is recorded yet.
+The two protocol models run by make model are described in the protocol model specification, which
+lists every rule they forced with its counterexample. Those rules bind the units above as written
+there, in particular: provisional messages are classified again in position order when their packet
+closes; a heartbeat is never provisional; a context's generation advances with every request it
+issues; the classify stage forwards from the two stages behind it and from the write-backs of the
+previous two cycles; hfh_gap reports an empty drain list when its last item leaves on the lane output;
+and the arbiter's copy of E is written at write-back, so it never runs ahead of E. One case has no
+rule yet: a channel that synchronizes while its two lines straddle a session change can adopt the
+older session and then drop the newer one as stale.
