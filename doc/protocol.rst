@@ -138,7 +138,7 @@ Pipeline:
 Counterexamples
 ---------------
 
-Each counterexample below becomes a directed test. The tests are not yet written, because hfh_seq, hfh_gap and hfh_recov are not built. ``make -C dv/model counterexample`` keeps the first seven as records: it turns one rule off in a copy of the model, and it fails if that copy no longer violates the named property.
+Each counterexample below becomes a directed test. The tests are not yet written, because hfh_seq, hfh_gap and hfh_recov are not built. ``make counterexample`` keeps the first seven as records: it turns one rule off in a copy of the model, and it fails if that copy no longer violates the named property.
 
 .. list-table::
    :header-rows: 1
@@ -176,9 +176,9 @@ With the two flag assertions removed, both pipeline copies go on to send a posit
 Results
 -------
 
-``make -C dv/model model`` generates the C verifier with ``rumur --deadlock-detection stuttering --threads 2``, compiles it with ``cc -O2 -mcx16``, and runs it with a limit of 300 s. A model fails if it reports an error, does not print that no error was found, or runs past the limit. Every cover point in both models was hit. The run below was on an 8-core machine under other load.
+``make model`` generates the C verifier with ``rumur --deadlock-detection stuttering --threads 2``, compiles it with ``cc -O2 -mcx16``, and runs it with a limit of 300 s. A model fails if it reports an error, does not print that no error was found, or runs past the limit. Every cover point in both models was hit. The run below was on an 8-core machine under other load.
 
-.. list-table:: make -C dv/model model
+.. list-table:: make model
    :header-rows: 1
 
    * - Model
@@ -197,4 +197,4 @@ Results
      - 94 s
      - passed
 
-The whole target, with generation and compilation, took 2 min 48 s. ``make -C dv/model counterexample`` found all seven recorded counterexamples with one verifier thread in 3 min 3 s, most of it compilation. rumur comes from the Debian package of the same name.
+The whole target, with generation and compilation, took 2 min 48 s. ``make counterexample`` found all seven recorded counterexamples with one verifier thread in 3 min 3 s, most of it compilation. rumur comes from the Debian package of the same name.
