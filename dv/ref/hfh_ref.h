@@ -136,13 +136,10 @@ void hfh_ref_ring_reset(int ring, int size_log2);
 void hfh_ref_ring_push(int ring, int lane, int urgent);
 int hfh_ref_ring_pending(int ring, int lane);
 unsigned int hfh_ref_ring_write_pointer(int ring);
-long long hfh_ref_ring_records(int ring);
 int hfh_ref_ring_fits(int size_log2, unsigned int write, unsigned int read, int bytes);
 int hfh_ref_ring_marker(int ring, unsigned int offset);
 int hfh_ref_ring_record(int ring, int lane, unsigned int offset);
 long long hfh_ref_ring_word(int ring, int word);
-int hfh_ref_ring_record_urgent(int ring);
-int hfh_ref_ring_head_bytes(int ring, int lane);
 long long hfh_ref_ring_writeback(int ring, unsigned int pointer);
 
 /* fanout queues */
@@ -153,7 +150,6 @@ void hfh_ref_fanout_enable(int ring, int enable);
 void hfh_ref_fanout_ring_size(int ring, int size_log2);
 int hfh_ref_fanout_item(int lane);
 int hfh_ref_fanout_need(int ring);
-int hfh_ref_fanout_gap(int ring);
 int hfh_ref_fanout_commit(int ring, int accept);
 long long hfh_ref_fanout_drops(int ring, int lane);
 int hfh_ref_fanout_items(int ring, int lane);
@@ -164,7 +160,6 @@ int hfh_ref_fanout_head_flits(int ring, int lane);
 int hfh_ref_fanout_pop(int ring, int lane);
 int hfh_ref_flit_sop(void);
 int hfh_ref_flit_eop(void);
-int hfh_ref_flit_index(void);
 int hfh_ref_flit_urgent(void);
 int hfh_ref_flit_kind(void);
 int hfh_ref_flit_line(void);
@@ -198,7 +193,7 @@ void hfh_ref_store_urgent(int channel, int ring, int kinds);
 void hfh_ref_store_item(void);
 int hfh_ref_store_record(int ring, long long header, long long position,
                          long long position_last);
-int hfh_ref_store_after_gap(int channel, int ring);
+long long hfh_ref_store_tag(void);
 long long hfh_ref_store_word(int word);
 
 #ifdef __cplusplus

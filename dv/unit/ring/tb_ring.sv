@@ -1,0 +1,1415 @@
+`timescale 1ns / 1ps
+
+module tb_ring;
+  import hfh_pkg::*;
+  import hfh_ref_ring_pkg::*;
+  import hfh_tb_host_pkg::*;
+
+  localparam hfh_cfg_t Cfg = HFH_CFG_FULL;
+  localparam int Rings = Cfg.num_rings + 1;
+  localparam int DataRings = Cfg.num_rings;
+  localparam int Lanes = Cfg.num_lanes;
+  localparam int QueueFlits = Cfg.queue_beats;
+  localparam int TickPeriod = 320;
+  localparam int WatchdogCycles = 900000;
+  localparam int GrantBound = 20000;
+  localparam int IrqLag = 3;
+  localparam int StopLag = 2;
+  localparam int PointerWindow = 4;
+  // the specification gives no bound here, so only a wait of more than one write latency fails
+  localparam int IssueSlack = 64;
+  localparam logic [63:0] RingSpace = 64'h0000_0040_0000_0000;
+  localparam logic [63:0] WritebackSpace = 64'h0000_0080_0000_1000;
+
+  class queued_item;
+    hfh_item_t item;
+    bit urgent;
+    int flits;
+    int popped;
+    logic [BeatW-1:0] beat[$];
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  hfh_ring_cfg_t ring_cfg[Rings];
+  logic [31:0] read_pointer[Rings];
+  logic quiesce;
+  logic tick;
+  logic [TimeW-1:0] time_value;
+  logic irq_clear[Rings];
+  logic grant_valid;
+  logic [RingW-1:0] grant_ring;
+  logic grant_urgent;
+  logic [16:0] grant_budget;
+  logic grant_ready;
+  logic served_valid;
+  logic [RingW-1:0] served_ring;
+  logic [16:0] served_bytes;
+  logic served_urgent;
+  logic pop_valid;
+  logic [RingW-1:0] pop_ring;
+  logic pop_lane;
+  logic pop_flit_valid;
+  hfh_flit_t pop_flit;
+  logic [7:0] queue_items[DataRings][Lanes];
+  logic [16:0] queue_head_bytes[DataRings][Lanes];
+  logic request_valid;
+  hfh_flit_t request_flit;
+  logic request_ready;
+  hfh_axi_req_t m_axi_req;
+  hfh_axi_rsp_t m_axi_rsp;
+  logic irq[Rings];
+  logic space_ok[Rings];
+  logic request_pending;
+  logic idle;
+  logic active[Rings];
+  logic [31:0] write_pointer[Rings];
+  logic [31:0] published_pointer[Rings];
+  logic publish[Rings];
+  logic record_written[Rings];
+  logic [16:0] record_bytes;
+  logic error[Rings];
+  logic [1:0] error_status[Rings];
+
+  hfh_ring #(
+      .CFG(Cfg)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .ring_cfg_i         (ring_cfg),
+      .read_pointer_i     (read_pointer),
+      .quiesce_i          (quiesce),
+      .tick_i             (tick),
+      .time_i             (time_value),
+      .irq_clear_i        (irq_clear),
+      .grant_valid_i      (grant_valid),
+      .grant_ring_i       (grant_ring),
+      .grant_urgent_i     (grant_urgent),
+      .grant_budget_i     (grant_budget),
+      .grant_ready_o      (grant_ready),
+      .served_valid_o     (served_valid),
+      .served_ring_o      (served_ring),
+      .served_bytes_o     (served_bytes),
+      .served_urgent_o    (served_urgent),
+      .pop_valid_o        (pop_valid),
+      .pop_ring_o         (pop_ring),
+      .pop_lane_o         (pop_lane),
+      .pop_flit_valid_i   (pop_flit_valid),
+      .pop_flit_i         (pop_flit),
+      .queue_items_i      (queue_items),
+      .queue_head_bytes_i (queue_head_bytes),
+      .request_valid_i    (request_valid),
+      .request_flit_i     (request_flit),
+      .request_ready_o    (request_ready),
+      .m_axi_o            (m_axi_req),
+      .m_axi_i            (m_axi_rsp),
+      .irq_o              (irq),
+      .space_ok_o         (space_ok),
+      .request_pending_o  (request_pending),
+      .idle_o             (idle),
+      .active_o           (active),
+      .write_pointer_o    (write_pointer),
+      .published_pointer_o(published_pointer),
+      .publish_o          (publish),
+      .record_o           (record_written),
+      .record_bytes_o     (record_bytes),
+      .error_o            (error),
+      .error_status_o     (error_status)
+  );
+
+  always #5 clk = ~clk;
+
+  // cycle watchdog
+  int cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  function automatic void fail(input string message);
+    $display("TEST FAILED: cycle %0d: %s", cycle, message);
+    $fatal(1);
+  endfunction
+
+  host_memory host = new();
+
+  // traffic controls, changed by the sequence on the falling edge
+  int seed;
+  bit in_reset = 1;
+  int item_percent[DataRings];
+  int request_percent = 0;
+  int max_payload[Rings];
+  int short_records = 0;
+  int grant_gap = 0;
+  int consume_delay_max = 40;
+  bit consumer_stalled[Rings];
+  logic [7:0] urgent_kinds[DataRings];
+  bit enabled[Rings];
+  int enabled_cycle[Rings];
+  int disabled_cycle[Rings];
+  bit stopped[Rings];
+  int flush_at[Rings];
+  int quiesce_cycle = -1;
+  int quiesce_end = -1;
+  int quiesce_cycles_total = 0;
+  bit check_publish_latency = 1;
+
+  // queue model of the fanout read port
+  queued_item queue[DataRings][Lanes][$];
+  int queue_flit_count[DataRings][Lanes];
+  int queue_waiting[DataRings][Lanes];
+  logic pipe_valid;
+  hfh_flit_t pipe_flit;
+
+  // grant driver
+  typedef enum int {
+    GrantIdle,
+    GrantOffer,
+    GrantOpen
+  } grant_state_e;
+  grant_state_e grant_state = GrantIdle;
+  int grant_next = 0;
+  int grant_wait = 0;
+  int grant_start = 0;
+  int served_sum = 0;
+  int grants = 0;
+  int grant_cycles_quiesced = 0;
+
+  // request stream
+  queued_item request_item;
+
+  // publish rule monitor
+  int rec_cycle[Rings][$];
+  int rp_cycle[Rings][$];
+  logic [31:0] rp_value[Rings][$];
+  int wb_checked[Rings];
+  longint unsigned wb_abs[Rings];
+  int found_checked[Rings];
+  int records_indexed[Rings];
+  logic [31:0] rp_base[Rings];
+  longint unsigned boundary_abs[Rings][$];
+  int boundary_cycle[Rings][$];
+  bit boundary_urgent[Rings][$];
+  int boundary_ack[Rings][$];
+  int boundary_index[Rings][$];
+  int empty_publishes = 0;
+  int worst_issue = 0;
+  int consume_at[Rings];
+  int pointer_at[Rings];
+  int record_pulses[Rings];
+  int publish_pulses[Rings];
+  int writebacks_issued[Rings];
+  int last_publish_pulse[Rings];
+
+  // interrupt model
+  logic [1:0] error_status_seen[Rings];
+  bit irq_before[Rings];
+  bit irq_status[Rings];
+  bit irq_known[Rings];
+  int irq_event[Rings];
+  bit irq_clear_next[Rings];
+
+  // coverage of the cases the specification names
+  int markers_seen = 0;
+  int exact_ends = 0;
+  int urgent_publishes = 0;
+  int threshold_publishes = 0;
+  int timer_publishes = 0;
+  int clears_raced = 0;
+  int errors_seen = 0;
+  int disables_with_writes = 0;
+  int resets_in_traffic = 0;
+  int first_cycle_accesses = 0;
+  int max_outstanding_seen = 0;
+
+  function automatic logic [63:0] random64();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic int ring_size(input int ring);
+    return 1 << ring_cfg[ring].size_log2;
+  endfunction
+
+  // item stimulus, legal as a lane and the fanout make them
+  function automatic queued_item make_item(input int ring, input int lane);
+    queued_item entry = new();
+    int pick = $urandom_range(99);
+    int limit = max_payload[ring];
+    hfh_kind_e kind;
+    kind = pick < 70 ? KIND_MESSAGE : pick < 75 ? KIND_HEARTBEAT : pick < 80 ? KIND_GAP :
+        pick < 85 ? KIND_SESSION : pick < 90 ? KIND_SNAP_BEGIN : pick < 95 ? KIND_SNAP_MESSAGE :
+        KIND_SNAP_END;
+    if (short_records) kind = KIND_MESSAGE;
+    entry.item = '0;
+    entry.item.kind = kind;
+    entry.item.channel = ChannelW'(2 * $urandom_range(31) + lane);
+    entry.item.epoch = EpochW'($urandom());
+    entry.item.timestamp = random64();
+    entry.item.position = random64();
+    entry.item.position_last = random64();
+    entry.item.packet_mode = ($urandom_range(9) == 0);
+    case (kind)
+      KIND_MESSAGE, KIND_SNAP_MESSAGE: begin
+        int size_pick = $urandom_range(99);
+        int length;
+        length = size_pick < 70 ? $urandom_range(64, 1) :
+            size_pick < 92 ? $urandom_range(512, 65) : $urandom_range(2048, 513);
+        if (short_records) length = 24;
+        if (length > limit) length = $urandom_range(limit, 1);
+        entry.item.length = LengthW'(length);
+        entry.item.line = kind == KIND_SNAP_MESSAGE ? LINE_R : hfh_line_e'($urandom_range(2));
+        entry.item.index = IndexW'($urandom());
+        entry.item.first_in_packet = $urandom_range(1);
+        entry.item.last_in_packet = $urandom_range(1);
+      end
+      KIND_HEARTBEAT: begin
+        entry.item.line = hfh_line_e'($urandom_range(1));
+        entry.item.first_in_packet = 1;
+        entry.item.last_in_packet = 1;
+      end
+      KIND_GAP: begin
+        entry.item.line = LINE_BLOCK;
+        entry.item.length = 8;
+        entry.item.delivery_drop = $urandom_range(1);
+      end
+      KIND_SESSION: begin
+        entry.item.line   = LINE_BLOCK;
+        entry.item.length = 10;
+      end
+      KIND_SNAP_BEGIN: begin
+        entry.item.line   = LINE_R;
+        entry.item.length = 8;
+      end
+      default: entry.item.line = LINE_R;
+    endcase
+    entry.urgent = urgent_kinds[ring][kind];
+    entry.flits  = hfh_ref_item_flits(int'(kind), int'(entry.item.length));
+    for (int f = 0; f < entry.flits; f++) begin
+      logic [BeatW-1:0] data;
+      for (int w = 0; w < BeatW / 32; w++) data[32*w+:32] = $urandom();
+      entry.beat.push_back(data);
+    end
+    entry.popped = 0;
+    return entry;
+  endfunction
+
+  function automatic queued_item make_request();
+    queued_item entry = new();
+    logic [BeatW-1:0] data;
+    for (int w = 0; w < BeatW / 32; w++) data[32*w+:32] = $urandom();
+    data[71:64] = 8'($urandom_range(63));
+    data[87:80] = 8'($urandom_range(2));
+    data[95:88] = '0;
+    data[255:208] = '0;
+    entry.item = '0;
+    entry.item.kind = KIND_REQUEST;
+    entry.item.line = LINE_BLOCK;
+    entry.item.channel = ChannelW'($urandom());
+    entry.item.epoch = EpochW'($urandom());
+    entry.item.timestamp = random64();
+    entry.item.position = random64();
+    entry.item.position_last = data[63:0];
+    entry.item.length = 32;
+    entry.urgent = 1;
+    entry.flits = 1;
+    entry.beat.push_back(data);
+    return entry;
+  endfunction
+
+  // hands an item to the reference model as the ring writer receives it
+  function automatic void model_push(input int ring, input int lane, input queued_item entry);
+    hfh_ref_item_begin(int'(entry.item.kind), int'(entry.item.line), int'(entry.item.channel),
+                       int'(entry.item.epoch), int'(entry.item.index), entry.item.timestamp,
+                       entry.item.position, entry.item.position_last, int'(entry.item.length),
+                       int'(entry.item.packet_mode), int'(entry.item.first_in_packet),
+                       int'(entry.item.last_in_packet), int'(entry.item.delivery_drop));
+    for (int f = 0; f < entry.beat.size(); f++)
+    for (int w = 0; w < 8; w++) hfh_ref_item_data(8 * f + w, entry.beat[f][64*w+:64]);
+    hfh_ref_ring_push(ring, lane, int'(entry.urgent));
+  endfunction
+
+  function automatic int queue_flits(input int ring, input int lane);
+    return queue_flit_count[ring][lane];
+  endfunction
+
+  // an item stays queued until its last flit is popped, as the fanout counts it
+  function automatic int head_bytes(input int ring, input int lane);
+    queued_item entry;
+    if (queue[ring][lane].size() == 0) return 0;
+    entry = queue[ring][lane][0];
+    return hfh_ref_record_bytes(int'(entry.item.kind), int'(entry.item.length));
+  endfunction
+
+  function automatic void queue_push(input int ring, input int lane, input queued_item entry);
+    queue[ring][lane].push_back(entry);
+    queue_flit_count[ring][lane] += entry.flits;
+    queue_waiting[ring][lane]++;
+  endfunction
+
+  function automatic void flush_queues(input int ring);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      queue[ring][lane].delete();
+      queue_flit_count[ring][lane] = 0;
+      queue_waiting[ring][lane] = 0;
+    end
+  endfunction
+
+  function automatic queued_item make_message(input int ring, input int lane, input int length);
+    queued_item entry;
+    do entry = make_item(ring, lane); while (entry.item.kind != KIND_MESSAGE);
+    entry.item.length = LengthW'(length);
+    entry.flits = hfh_ref_item_flits(int'(KIND_MESSAGE), length);
+    entry.beat.delete();
+    for (int f = 0; f < entry.flits; f++) begin
+      logic [BeatW-1:0] data;
+      for (int w = 0; w < BeatW / 32; w++) data[32*w+:32] = $urandom();
+      entry.beat.push_back(data);
+    end
+    return entry;
+  endfunction
+
+  // the fanout read port: a flit comes back exactly two cycles after its pop
+  function automatic void serve_pop();
+    queued_item entry;
+    int ring = int'(pop_ring);
+    int lane = int'(pop_lane);
+    hfh_flit_t flit;
+    if (!pop_valid) begin
+      pipe_valid <= 0;
+      return;
+    end
+    if (ring >= DataRings) fail($sformatf("pop of ring %0d", ring));
+    if (grant_state != GrantOpen || int'(grant_ring) != ring)
+      fail($sformatf("pop of ring %0d lane %0d outside a grant of that ring", ring, lane));
+    if (queue[ring][lane].size() == 0)
+      fail($sformatf("pop of empty queue %0d lane %0d", ring, lane));
+    entry = queue[ring][lane][0];
+    flit = '0;
+    flit.sop = entry.popped == 0;
+    flit.eop = entry.popped == entry.flits - 1;
+    flit.urgent = entry.urgent;
+    flit.item = entry.item;
+    flit.data = entry.beat[entry.popped];
+    if (flit.sop) begin
+      model_push(ring, lane, entry);
+      served_sum += hfh_ref_record_bytes(int'(entry.item.kind), int'(entry.item.length));
+    end
+    entry.popped++;
+    queue_flit_count[ring][lane]--;
+    if (entry.popped == entry.flits) begin
+      void'(queue[ring][lane].pop_front());
+      queue_waiting[ring][lane]--;
+    end
+    pipe_valid <= 1;
+    pipe_flit  <= flit;
+  endfunction
+
+  // traffic into the queue model, an item is dropped when it does not fit
+  function automatic void generate_items();
+    for (int ring = 0; ring < DataRings; ring++) begin
+      if (!enabled[ring] || stopped[ring] || item_percent[ring] == 0) continue;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        queued_item entry;
+        if ($urandom_range(999) >= item_percent[ring]) continue;
+        entry = make_item(ring, lane);
+        if (queue_flits(ring, lane) + entry.flits <= QueueFlits) queue_push(ring, lane, entry);
+      end
+    end
+  endfunction
+
+  // grants as the scheduler gives them, one at a time
+  function automatic void take_grant();
+    if (grant_state == GrantOffer && grant_valid && grant_ready) begin
+      grant_state = GrantOpen;
+      grant_start = cycle;
+      served_sum  = 0;
+      grants++;
+      grant_valid <= 0;
+    end
+  endfunction
+
+  function automatic void drive_grants();
+    if (served_valid) begin
+      if (grant_state != GrantOpen) fail("served report without a grant");
+      if (served_ring != grant_ring)
+        fail($sformatf("served ring %0d, granted %0d", served_ring, grant_ring));
+      if (served_bytes > grant_budget)
+        fail($sformatf(
+             "ring %0d served %0d bytes on a budget of %0d", served_ring, served_bytes, grant_budget
+             ));
+      if (served_urgent != grant_urgent)
+        fail($sformatf("served_urgent %0d for a grant with urgent %0d", served_urgent, grant_urgent
+             ));
+      if (int'(grant_ring) < DataRings && int'(served_bytes) != served_sum)
+        fail($sformatf(
+             "ring %0d reports %0d bytes served, its pops total %0d record bytes",
+             grant_ring,
+             served_bytes,
+             served_sum
+             ));
+      if (int'(grant_ring) == RequestRing && served_bytes % 56 != 0)
+        fail($sformatf("request ring reports %0d bytes served", served_bytes));
+      grant_state = GrantIdle;
+      grant_wait  = grant_gap > 0 ? $urandom_range(grant_gap) : 0;
+    end
+    if (grant_state == GrantOpen) begin
+      if (quiesce) grant_cycles_quiesced++;
+      if (cycle - grant_start - grant_cycles_quiesced > GrantBound)
+        fail($sformatf("grant of ring %0d open for %0d cycles", grant_ring, cycle - grant_start));
+    end
+    if (grant_state == GrantIdle) begin
+      if (grant_wait > 0) begin
+        grant_wait--;
+        return;
+      end
+      for (int step = 0; step < Rings; step++) begin
+        int ring = (grant_next + step) % Rings;
+        bit ready;
+        int head = 0;
+        bit has_urgent = 0;
+        if (!space_ok[ring] || !enabled[ring] || stopped[ring]) continue;
+        if (ring == RequestRing) ready = request_pending;
+        else begin
+          ready = queue_items[ring][0] != 0 || queue_items[ring][1] != 0;
+          for (int lane = 0; lane < Lanes; lane++) begin
+            if (int'(queue_head_bytes[ring][lane]) > head)
+              head = int'(queue_head_bytes[ring][lane]);
+            foreach (queue[ring][lane][i]) if (queue[ring][lane][i].urgent) has_urgent = 1;
+          end
+        end
+        if (!ready || (ring < DataRings && head == 0)) continue;
+        grant_next = (ring + 1) % Rings;
+        grant_state = GrantOffer;
+        grant_cycles_quiesced = 0;
+        grant_valid  <= 1;
+        grant_ring   <= RingW'(ring);
+        grant_urgent <= ring == RequestRing ? 1'b1 : has_urgent;
+        case ($urandom_range(
+            5
+        ))
+          0: grant_budget <= 17'(ring == RequestRing ? 56 : head);
+          1: grant_budget <= 17'd256;
+          2: grant_budget <= 17'd1024;
+          3: grant_budget <= 17'd4096;
+          4: grant_budget <= 17'd16384;
+          default: grant_budget <= 17'h1ffff;
+        endcase
+        if (ring != RequestRing && head > 256 && $urandom_range(1)) grant_budget <= 17'(head);
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void drive_requests();
+    if (request_valid && request_ready) begin
+      model_push(RequestRing, 0, request_item);
+      request_item = null;
+      request_valid <= 0;
+    end
+    if (request_item == null && enabled[RequestRing] && !stopped[RequestRing] && $urandom_range(
+            999
+        ) < request_percent) begin
+      request_item = make_request();
+      request_valid <= 1;
+      request_flit.sop <= 1;
+      request_flit.eop <= 1;
+      request_flit.urgent <= 1;
+      request_flit.item <= request_item.item;
+      request_flit.data <= request_item.beat[0];
+    end
+  endfunction
+
+  // AW rules of disable, error stop and quiesce
+  function automatic void check_issue();
+    int ring = host.accepted_ring;
+    int start = host.accepted_start;
+    if (ring < 0) return;
+    if (!enabled[ring] && start >= disabled_cycle[ring] + StopLag)
+      fail($sformatf(
+           "ring %0d issued a %s at cycle %0d after its disable at %0d",
+           ring,
+           host.accepted_writeback ? "writeback" : "burst",
+           start,
+           disabled_cycle[ring]
+           ));
+    if (host.error_cycle[ring] >= 0 && start >= host.error_cycle[ring] + StopLag + 1)
+      fail($sformatf(
+           "ring %0d issued a %s at cycle %0d after its write error at %0d",
+           ring,
+           host.accepted_writeback ? "writeback" : "burst",
+           start,
+           host.error_cycle[ring]
+           ));
+    if (quiesce_cycle >= 0 && start >= quiesce_cycle + StopLag)
+      fail($sformatf(
+           "ring %0d issued a %s at cycle %0d while quiesced from %0d",
+           ring,
+           host.accepted_writeback ? "writeback" : "burst",
+           start,
+           quiesce_cycle
+           ));
+    if (host.accepted_writeback) writebacks_issued[ring]++;
+  endfunction
+
+  // statistics outputs and the state they report
+  function automatic void watch_outputs();
+    for (int ring = 0; ring < Rings; ring++) begin
+      if (record_written[ring]) begin
+        record_pulses[ring]++;
+        rec_cycle[ring].push_back(cycle);
+        if (record_bytes < 17'd24 || record_bytes[2:0] != 0)
+          fail($sformatf("ring %0d record pulse with %0d bytes", ring, record_bytes));
+        for (int other = ring + 1; other < Rings; other++)
+        if (record_written[other]) fail("record pulses of two rings in one cycle");
+      end
+      if (publish[ring]) begin
+        publish_pulses[ring]++;
+        last_publish_pulse[ring] = cycle;
+      end
+      if (!enabled[ring] || stopped[ring] || cycle <= enabled_cycle[ring] + StopLag) continue;
+      if (write_pointer[ring] >= 32'(ring_size(ring)) || write_pointer[ring][2:0] != 0)
+        fail($sformatf("ring %0d write pointer %0d", ring, write_pointer[ring]));
+    end
+  endfunction
+
+  // active, idle and error outputs
+  function automatic void watch_state();
+    bit pending_aw = m_axi_req.aw_valid;
+    for (int ring = 0; ring < Rings; ring++) begin
+      bit writes = host.ring_outstanding[ring] > 0 || (pending_aw && (host.ring_of_addr(
+          m_axi_req.aw.addr
+      ) == ring || int'(m_axi_req.aw.id) == ring));
+      if (enabled[ring] && !stopped[ring] && cycle > enabled_cycle[ring] + StopLag && !active[ring])
+        fail($sformatf("ring %0d enabled but not active", ring));
+      if (writes && !active[ring])
+        fail($sformatf(
+             "ring %0d inactive with %0d writes outstanding", ring, host.ring_outstanding[ring]));
+      error_status_seen[ring] |= error_status[ring];
+    end
+    if (idle && (host.outstanding_bursts > 0 || m_axi_req.aw_valid || m_axi_req.w_valid))
+      fail($sformatf("idle with %0d bursts outstanding", host.outstanding_bursts));
+    if (idle && quiesce_cycle < 0 && cycle > quiesce_end + StopLag) fail("idle while not quiesced");
+    if (host.outstanding_bursts > max_outstanding_seen)
+      max_outstanding_seen = host.outstanding_bursts;
+  endfunction
+
+  // interrupt level against the publish responses and clears
+  function automatic void watch_irq();
+    for (int ring = 0; ring < Rings; ring++) begin
+      bit expected;
+      bit halted = stopped[ring] || host.error_cycle[ring] >= 0;
+      if (halted && irq[ring] && !irq_before[ring])
+        fail($sformatf("stopped ring %0d raised its irq", ring));
+      irq_before[ring] = irq[ring];
+      if (host.writeback_ack[ring] == cycle) begin
+        irq_status[ring] = 1;
+        irq_known[ring]  = 1;
+        irq_event[ring]  = cycle;
+      end
+      if (irq_clear[ring]) begin
+        // a clear that meets a publish response within the pipeline delay may go either way
+        if (host.writeback_ack[ring] >= 0 && cycle - host.writeback_ack[ring] <= IrqLag) begin
+          clears_raced++;
+          irq_known[ring] = 0;
+        end else begin
+          irq_status[ring] = 0;
+          irq_known[ring]  = 1;
+        end
+        irq_event[ring] = cycle;
+      end
+      if (!enabled[ring] || halted || !irq_known[ring]) continue;
+      if (cycle - irq_event[ring] <= IrqLag) continue;
+      expected = irq_status[ring] && ring_cfg[ring].irq_enable;
+      if (irq[ring] !== expected)
+        fail($sformatf("ring %0d irq %b, expected %b", ring, irq[ring], expected));
+    end
+  endfunction
+
+  // the host reads records behind the published pointer
+  function automatic void run_consumer();
+    for (int ring = 0; ring < Rings; ring++) begin
+      irq_clear_next[ring] = 0;
+      if (!enabled[ring] || consumer_stalled[ring]) continue;
+      if (host.has_news(ring) && consume_at[ring] < 0)
+        consume_at[ring] = cycle + $urandom_range(consume_delay_max);
+      if (consume_at[ring] >= 0 && cycle >= consume_at[ring]) begin
+        host.consume(ring);
+        consume_at[ring] = -1;
+        if (pointer_at[ring] < 0) pointer_at[ring] = cycle + $urandom_range(8);
+        irq_clear_next[ring] = irq[ring] || $urandom_range(7) == 0;
+        check_publishes(ring);
+      end
+      if (pointer_at[ring] >= 0 && cycle >= pointer_at[ring]) begin
+        host.drive_pointer(ring);
+        read_pointer[ring] <= host.host_pointer[ring];
+        rp_cycle[ring].push_back(cycle + 1);
+        rp_value[ring].push_back(host.host_pointer[ring]);
+        pointer_at[ring] = -1;
+      end
+    end
+  endfunction
+
+  // ticks fall on multiples of the period
+  function automatic int ticks_between(input int from, input int to);
+    return to / TickPeriod - from / TickPeriod;
+  endfunction
+
+  // 0 no, 1 for some read pointer the ring may have used, 2 for all of them
+  function automatic int threshold_due(input int ring, input longint unsigned end_abs,
+                                       input int at);
+    int size = ring_size(ring);
+    int hits = 0;
+    int tries = 1;
+    logic [31:0] write = 32'(end_abs % longint'(size));
+    if (ring_cfg[ring].threshold == 0) return 0;
+    while (rp_cycle[ring].size() > 0 && rp_cycle[ring][0] <= at - PointerWindow) begin
+      rp_base[ring] = rp_value[ring].pop_front();
+      void'(rp_cycle[ring].pop_front());
+    end
+    if (32'(size) - ((write - rp_base[ring]) & 32'(size - 1)) < ring_cfg[ring].threshold) hits++;
+    for (int i = 0; i < rp_cycle[ring].size() && rp_cycle[ring][i] <= at; i++) begin
+      tries++;
+      if (32'(size) - ((write - rp_value[ring][i]) & 32'(size - 1)) < ring_cfg[ring].threshold)
+        hits++;
+    end
+    return hits == 0 ? 0 : hits == tries ? 2 : 1;
+  endfunction
+
+  function automatic bit quiesced_between(input int from, input int to);
+    return (quiesce_cycle >= 0 && quiesce_cycle <= to) || (quiesce_end >= 0 && quiesce_end >= from);
+  endfunction
+
+  // each writeback follows one of the three publish rules and is not late
+  function automatic void check_publishes(input int ring);
+    int size = ring_size(ring);
+    int timer = int'(ring_cfg[ring].publish_timer);
+
+    // records and markers in ring order, each record with the cycle of its pulse
+    while (found_checked[ring] < host.found[ring].size()) begin
+      found_t entry = host.found[ring][found_checked[ring]];
+      boundary_abs[ring].push_back(entry.end_abs);
+      boundary_ack[ring].push_back(host.last_ack(ring, entry.start, entry.bytes));
+      if (entry.marker) begin
+        markers_seen++;
+        boundary_cycle[ring].push_back(-1);
+        boundary_urgent[ring].push_back(0);
+      end else begin
+        if (records_indexed[ring] >= rec_cycle[ring].size())
+          fail($sformatf(
+               "ring %0d record %0d read without a record pulse", ring, records_indexed[ring]));
+        if (entry.end_abs % longint'(size) == 0) exact_ends++;
+        boundary_cycle[ring].push_back(rec_cycle[ring][records_indexed[ring]]);
+        boundary_urgent[ring].push_back(entry.urgent);
+        boundary_index[ring].push_back(records_indexed[ring]);
+        records_indexed[ring]++;
+      end
+      if (entry.marker) boundary_index[ring].push_back(-1);
+      found_checked[ring]++;
+    end
+
+    while (wb_checked[ring] < host.writebacks_seen[ring]) begin
+      writeback_t wb = host.writebacks[ring][wb_checked[ring]];
+      longint unsigned previous = wb_abs[ring];
+      longint unsigned target = previous;
+      int target_index = -1;
+      int first_cycle = -1;
+      int reached = -1;
+      int left = -1;
+      bit justified = 0;
+      int acked = 0;
+      int started = -1;
+      longint expected_value;
+
+      expected_value = hfh_ref_ring_writeback(ring, wb.pointer);
+      if ({wb.count, wb.pointer} != expected_value[63:0])
+        fail($sformatf(
+             "ring %0d writeback %0d carries count %0d, expected %0d",
+             ring,
+             wb_checked[ring],
+             wb.count,
+             expected_value[63:32]
+             ));
+
+      for (int i = 0; i < boundary_abs[ring].size(); i++)
+      if (boundary_abs[ring][i] % longint'(size) == longint'(wb.pointer)) begin
+        target_index = i;
+        target = boundary_abs[ring][i];
+        break;
+      end
+      if (target_index < 0 && longint'(wb.pointer) != previous % longint'(size))
+        fail($sformatf("ring %0d writeback pointer %0d is not a record boundary", ring, wb.pointer
+             ));
+      if (target_index < 0) empty_publishes++;
+
+      // the last response among the bursts below the pointer
+      for (int i = 0; i <= target_index; i++) begin
+        if (boundary_ack[ring][i] > acked) acked = boundary_ack[ring][i];
+        if (boundary_cycle[ring][i] < 0) continue;
+        if (first_cycle < 0) first_cycle = boundary_cycle[ring][i];
+        reached = boundary_cycle[ring][i];
+      end
+
+      // an urgent record, or one after which free space fell below the threshold
+      if (target_index >= 0 && boundary_cycle[ring][target_index] >= 0) begin
+        int at = boundary_cycle[ring][target_index];
+        if (at < wb.aw_cycle && boundary_urgent[ring][target_index]) begin
+          justified = 1;
+          started   = at;
+          urgent_publishes++;
+        end else if (at < wb.aw_cycle && threshold_due(ring, target, at) > 0) begin
+          justified = 1;
+          started   = at;
+          threshold_publishes++;
+        end
+      end
+
+      // the timer, expired at a tick when the write pointer stood at the target
+      if (!justified && timer != 0 && first_cycle >= 0) begin
+        int next_record = -1;
+        for (int i = target_index; i >= 0; i--)
+        if (boundary_index[ring][i] >= 0) begin
+          next_record = boundary_index[ring][i] + 1;
+          break;
+        end
+        if (next_record >= 0 && next_record < rec_cycle[ring].size())
+          left = rec_cycle[ring][next_record];
+        for (
+            int at = ((reached - 2 + TickPeriod - 1) / TickPeriod) * TickPeriod;
+            at < wb.aw_cycle;
+            at += TickPeriod
+        ) begin
+          if (left >= 0 && left < at - 2) break;
+          if (ticks_between(first_cycle, at) + 1 < timer) continue;
+          if (!justified) timer_publishes++;
+          justified = 1;
+          started   = at;
+        end
+      end
+      if (!justified && target_index >= 0)
+        fail($sformatf(
+             "ring %0d writeback %0d at cycle %0d (pointer %0d) follows no publish rule",
+             ring,
+             wb_checked[ring],
+             wb.aw_cycle,
+             wb.pointer
+             ));
+
+      // once started and covered by responses, the writeback goes out at once
+      if (started > acked) acked = started;
+      if (target_index >= 0 && wb.start_cycle - acked > worst_issue)
+        worst_issue = wb.start_cycle - acked;
+      if (check_publish_latency && target_index >= 0 &&
+          wb.start_cycle > acked + host.latency + IssueSlack &&
+          !quiesced_between(
+              acked, wb.start_cycle
+          ))
+        fail($sformatf(
+             "ring %0d writeback of pointer %0d issued at cycle %0d, due at cycle %0d",
+             ring,
+             wb.pointer,
+             wb.start_cycle,
+             acked
+             ));
+
+      for (int i = 0; i <= target_index; i++) begin
+        void'(boundary_abs[ring].pop_front());
+        void'(boundary_cycle[ring].pop_front());
+        void'(boundary_urgent[ring].pop_front());
+        void'(boundary_ack[ring].pop_front());
+        void'(boundary_index[ring].pop_front());
+      end
+      wb_abs[ring] = target;
+      wb_checked[ring]++;
+    end
+  endfunction
+
+  // ring state from an enable, as the block and the host see it
+  function automatic void start_ring(input int ring);
+    hfh_ref_ring_reset(ring, int'(ring_cfg[ring].size_log2));
+    host.configure(ring, ring_cfg[ring].base, int'(ring_cfg[ring].size_log2),
+                   ring_cfg[ring].writeback);
+    read_pointer[ring] = 0;
+    rec_cycle[ring].delete();
+    rp_cycle[ring].delete();
+    rp_value[ring].delete();
+    wb_checked[ring] = 0;
+    wb_abs[ring] = 0;
+    found_checked[ring] = 0;
+    records_indexed[ring] = 0;
+    rp_base[ring] = 0;
+    boundary_abs[ring].delete();
+    boundary_cycle[ring].delete();
+    boundary_urgent[ring].delete();
+    boundary_ack[ring].delete();
+    boundary_index[ring].delete();
+    consume_at[ring] = -1;
+    pointer_at[ring] = -1;
+    record_pulses[ring] = 0;
+    publish_pulses[ring] = 0;
+    writebacks_issued[ring] = 0;
+    irq_known[ring] = 0;
+    irq_status[ring] = 0;
+    irq_event[ring] = cycle;
+    irq_before[ring] = 0;
+    error_status_seen[ring] = 0;
+    stopped[ring] = 0;
+    enabled[ring] = 1;
+    enabled_cycle[ring] = cycle;
+    ring_cfg[ring].enable = 1;
+  endfunction
+
+  function automatic void configure_ring(input int ring, input int size_log2,
+                                         input hfh_ring_mode_e mode, input int timer,
+                                         input int threshold, input int combine);
+    ring_cfg[ring] = '0;
+    ring_cfg[ring].mode = mode;
+    ring_cfg[ring].irq_enable = $urandom_range(3) != 0;
+    ring_cfg[ring].base = RingSpace + 64'(ring) * 64'h0000_0000_0400_0000;
+    ring_cfg[ring].size_log2 = 5'(size_log2);
+    ring_cfg[ring].weight = 4'd1;
+    ring_cfg[ring].publish_timer = TickW'(timer);
+    ring_cfg[ring].combine_timer = TickW'(combine);
+    ring_cfg[ring].threshold = 32'(threshold);
+    ring_cfg[ring].writeback = WritebackSpace + 64'(ring) * 64'd24;
+    max_payload[ring] = (1 << size_log2) - 64 - RecordHeaderBytes - 8;
+    if (max_payload[ring] > 4096) max_payload[ring] = 4096;
+  endfunction
+
+  // the main clock step of the testbench models
+  always @(posedge clk) begin
+    hfh_axi_rsp_t next;
+    if (!in_reset) begin
+      host.step(m_axi_req, cycle, $urandom(), next);
+      m_axi_rsp <= next;
+      check_issue();
+      take_grant();
+      serve_pop();
+      // the fanout flushes a disabled ring's queues once the disable has reached it
+      for (int ring = 0; ring < DataRings; ring++) if (flush_at[ring] == cycle) flush_queues(ring);
+      pop_flit_valid <= pipe_valid;
+      pop_flit <= pipe_flit;
+      drive_grants();
+      drive_requests();
+      watch_outputs();
+      watch_state();
+      watch_irq();
+      run_consumer();
+      for (int ring = 0; ring < Rings; ring++) irq_clear[ring] <= irq_clear_next[ring];
+      generate_items();
+      for (int ring = 0; ring < DataRings; ring++)
+      for (int lane = 0; lane < Lanes; lane++) begin
+        automatic int items = queue_waiting[ring][lane];
+        queue_items[ring][lane] <= 8'(items > 255 ? 255 : items);
+        queue_head_bytes[ring][lane] <= 17'(head_bytes(ring, lane));
+      end
+    end
+    tick <= ((cycle + 1) % TickPeriod) == 0;
+    time_value <= time_value + 64'd3;
+  end
+
+  // testbench reset of every model, alongside the block reset
+  task automatic reset_models();
+    host.reset();
+    for (int ring = 0; ring < DataRings; ring++) flush_queues(ring);
+    pipe_valid = 0;
+    pop_flit_valid = 0;
+    pop_flit = '0;
+    pipe_flit = '0;
+    grant_state = GrantIdle;
+    grant_valid = 0;
+    grant_ring = '0;
+    grant_urgent = 0;
+    grant_budget = '0;
+    request_valid = 0;
+    request_flit = '0;
+    request_item = null;
+    quiesce = 0;
+    quiesce_cycle = -1;
+    for (int ring = 0; ring < Rings; ring++) begin
+      enabled[ring] = 0;
+      stopped[ring] = 0;
+      ring_cfg[ring].enable = 0;
+      read_pointer[ring] = 0;
+      irq_clear[ring] = 0;
+      consumer_stalled[ring] = 0;
+      disabled_cycle[ring] = -1000;
+      if (ring < DataRings) flush_at[ring] = -1;
+    end
+    for (int ring = 0; ring < DataRings; ring++)
+      for (int lane = 0; lane < Lanes; lane++) begin
+        queue_items[ring][lane] = '0;
+        queue_head_bytes[ring][lane] = '0;
+      end
+    m_axi_rsp = '0;
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // the registers disable a ring, and the fanout flushes its queues
+  task automatic disable_ring(input int ring);
+    @(negedge clk);
+    ring_cfg[ring].enable = 0;
+    enabled[ring] = 0;
+    disabled_cycle[ring] = cycle;
+    if (ring < DataRings) flush_at[ring] = cycle + StopLag;
+  endtask
+
+  task automatic wait_inactive(input int ring);
+    int start = cycle;
+    while (active[ring] || host.ring_outstanding[ring] > 0) begin
+      @(negedge clk);
+      if (cycle - start > 20000) fail($sformatf("ring %0d stays active", ring));
+    end
+  endtask
+
+  // every record pulse has been read and the host has caught up
+  task automatic drain(input int limit);
+    int start = cycle;
+    for (int ring = 0; ring < DataRings; ring++) item_percent[ring] = 0;
+    request_percent = 0;
+    forever begin
+      bit busy = 0;
+      @(negedge clk);
+      for (int ring = 0; ring < Rings; ring++) begin
+        if (!enabled[ring] || stopped[ring]) continue;
+        if (ring < DataRings && (queue[ring][0].size() > 0 || queue[ring][1].size() > 0)) busy = 1;
+        if (ring == RequestRing && (request_item != null || request_pending)) busy = 1;
+        if (host.records_read[ring] != record_pulses[ring]) busy = 1;
+        if (host.has_news(ring) || consume_at[ring] >= 0 || pointer_at[ring] >= 0) busy = 1;
+      end
+      if (grant_state != GrantIdle || host.outstanding_bursts > 0) busy = 1;
+      if (!busy) break;
+      if (cycle - start > limit) begin
+        for (int ring = 0; ring < Rings; ring++)
+        if (enabled[ring])
+          $display(
+              "ring %0d: %0d record pulses, %0d read, write pointer %0d, published %0d, host at %0d, queued %0d/%0d, space_ok %0d, %0d writebacks",
+              ring,
+              record_pulses[ring],
+              host.records_read[ring],
+              write_pointer[ring],
+              published_pointer[ring],
+              host.read_pointer[ring],
+              ring < DataRings ? queue[ring][0].size() : 0,
+              ring < DataRings ? queue[ring][1].size() : 0,
+              space_ok[ring],
+              host.writebacks[ring].size()
+          );
+        $display("grant state %0d ring %0d, %0d bursts outstanding", grant_state, grant_ring,
+                 host.outstanding_bursts);
+        fail($sformatf("drain not finished after %0d cycles", limit));
+      end
+    end
+    for (int ring = 0; ring < Rings; ring++) begin
+      if (!enabled[ring] || stopped[ring]) continue;
+      if (hfh_ref_ring_pending(ring, 0) + hfh_ref_ring_pending(ring, 1) != 0)
+        fail($sformatf(
+             "ring %0d: %0d items taken by the ring were never written",
+             ring,
+             hfh_ref_ring_pending(
+                 ring, 0
+             ) + hfh_ref_ring_pending(
+                 ring, 1
+             )
+             ));
+      if (write_pointer[ring] != host.read_pointer[ring])
+        fail($sformatf(
+             "ring %0d write pointer %0d, host read up to %0d",
+             ring,
+             write_pointer[ring],
+             host.read_pointer[ring]
+             ));
+      if (published_pointer[ring] != host.published[ring])
+        fail($sformatf(
+             "ring %0d published pointer %0d, last writeback %0d",
+             ring,
+             published_pointer[ring],
+             host.published[ring]
+             ));
+      if (publish_pulses[ring] != writebacks_issued[ring])
+        fail($sformatf(
+             "ring %0d: %0d publish pulses for %0d writebacks",
+             ring,
+             publish_pulses[ring],
+             writebacks_issued[ring]
+             ));
+    end
+  endtask
+
+  task automatic reset_block(input int cycles);
+    @(negedge clk);
+    rst_n = 0;
+    in_reset = 1;
+    reset_models();
+    wait_cycles(cycles);
+    rst_n = 1;
+    in_reset = 0;
+  endtask
+
+  task automatic random_rings(input int count, input int mode_choice);
+    // geometry may change only while a ring is inactive
+    for (int ring = 0; ring < count; ring++) if (enabled[ring]) disable_ring(ring);
+    for (int ring = 0; ring < count; ring++) wait_inactive(ring);
+    for (int ring = 0; ring < DataRings; ring++) begin
+      int size_log2;
+      int timer;
+      int threshold;
+      hfh_ring_mode_e mode;
+      if (ring >= count) begin
+        item_percent[ring] = 0;
+        continue;
+      end
+      size_log2 = 12 + $urandom_range(4);
+      mode = mode_choice == 0 ? RING_LOW_LATENCY : mode_choice == 1 ? RING_COMBINE :
+          hfh_ring_mode_e'($urandom_range(1));
+      timer = 1 + $urandom_range(3);
+      threshold = $urandom_range(1) ? 0 : $urandom_range((1 << size_log2) / 2, 256);
+      configure_ring(ring, size_log2, mode, timer, threshold, $urandom_range(2));
+      urgent_kinds[ring] = $urandom_range(3) == 0 ? 8'($urandom() & 8'h0c) : 8'h00;
+      item_percent[ring] = 20 + $urandom_range(150);
+      start_ring(ring);
+    end
+  endtask
+
+  task automatic push_when_room(input int ring, input int lane, input queued_item entry);
+    automatic int start = cycle;
+    while (queue_flits(
+        ring, lane
+    ) + entry.flits > QueueFlits) begin
+      @(negedge clk);
+      if (cycle - start > 40000) fail($sformatf("queue %0d lane %0d never drained", ring, lane));
+    end
+    @(negedge clk);
+    queue_push(ring, lane, entry);
+  endtask
+
+  // the registers see the error, clear the enable and the fanout flushes
+  task automatic stop_on_error(input int ring);
+    if (stopped[ring]) return;
+    stopped[ring] = 1;
+    errors_seen++;
+    ring_cfg[ring].enable = 0;
+    flush_at[ring] = cycle + StopLag;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("write_latency=%d", host.latency)) host.latency = 320;
+    $display("seed %0d, write latency %0d cycles", seed, host.latency);
+    void'($urandom(seed));
+    time_value = 64'd1_000_000_000;
+    tick = 0;
+    for (int ring = 0; ring < Rings; ring++) begin
+      ring_cfg[ring] = '0;
+      ring_cfg[ring].size_log2 = 5'd12;
+      item_percent[ring%DataRings] = 0;
+      urgent_kinds[ring%DataRings] = 0;
+      irq_event[ring] = 0;
+      max_payload[ring] = 1024;
+    end
+    reset_models();
+    wait_cycles(5);
+    rst_n = 1;
+    in_reset = 0;
+    wait_cycles(3);
+
+    // records of 256 bytes end exactly at the end of a 4 KiB ring, then 200-byte records wrap
+    configure_ring(0, 12, RING_LOW_LATENCY, 2, 0, 1);
+    urgent_kinds[0] = 8'h00;
+    start_ring(0);
+    for (int i = 0; i < 40; i++)
+    push_when_room(0, i % 2, make_message(0, i % 2, i < 16 ? 232 : 176));
+    drain(40000);
+    if (exact_ends == 0) fail("no record ended exactly at the ring end");
+    if (markers_seen == 0) fail("no wrap marker was written");
+    $display("wrap case: %0d markers, %0d records ending at the ring end", markers_seen,
+             exact_ends);
+
+    // urgent rule alone
+    disable_ring(0);
+    wait_inactive(0);
+    // without a timer, every record large enough to be refused room must be urgent
+    configure_ring(0, 13, RING_LOW_LATENCY, 0, 0, 0);
+    urgent_kinds[0] = 8'h42;
+    max_payload[0] -= 256;
+    start_ring(0);
+    item_percent[0] = 30;
+    wait_cycles(6000);
+    item_percent[0] = 0;
+    begin
+      automatic queued_item last = make_message(0, 0, 40);
+      last.urgent = 1;
+      push_when_room(0, 0, last);
+    end
+    drain(40000);
+    if (urgent_publishes == 0) fail("no urgent publish with the urgent rule alone");
+
+    // free-space rule alone, in write combining without its timer
+    disable_ring(0);
+    wait_inactive(0);
+    // without a timer nothing publishes a ring whose free space stays at the threshold while
+    // the next record, after a wrap, does not fit; records of at most (threshold - 64) / 2
+    // bytes always cross the threshold first
+    configure_ring(0, 12, RING_COMBINE, 0, 2048, 0);
+    urgent_kinds[0] = 8'h00;
+    max_payload[0]  = (2048 - 64) / 2 - RecordHeaderBytes - 8;
+    start_ring(0);
+    item_percent[0] = 60;
+    wait_cycles(6000);
+    item_percent[0] = 0;
+    for (int i = 0; i < 4; i++) push_when_room(0, 0, make_message(0, 0, 900));
+    wait_cycles(3000);
+    if (threshold_publishes == 0) fail("no threshold publish with the free-space rule alone");
+    disable_ring(0);
+    wait_inactive(0);
+
+    // write combining without timers holds a block until it is full
+    configure_ring(0, 12, RING_COMBINE, 0, 0, 0);
+    urgent_kinds[0] = 8'h00;
+    start_ring(0);
+    push_when_room(0, 0, make_message(0, 0, 40));
+    push_when_room(0, 0, make_message(0, 0, 40));
+    while (record_pulses[0] < 2) begin
+      @(negedge clk);
+      if (cycle - enabled_cycle[0] > 20000) fail("the combining records were never written");
+    end
+    begin
+      automatic longint bursts = host.bursts_issued;
+      automatic longint beats = host.beats_issued;
+      automatic int start = cycle;
+      wait_cycles(3000);
+      if (host.bursts_issued != bursts) fail("a combining block was issued before it was full");
+      push_when_room(0, 0, make_message(0, 0, 152));
+      while (host.bursts_issued == bursts) begin
+        @(negedge clk);
+        if (cycle > start + 8000) fail("a full combining block was not issued");
+      end
+      wait_cycles(100);
+      if (host.bursts_issued != bursts + 1 || host.beats_issued != beats + 4)
+        fail($sformatf(
+             "the full combining block went out as %0d bursts of %0d beats in all",
+             host.bursts_issued - bursts,
+             host.beats_issued - beats
+             ));
+    end
+    disable_ring(0);
+    wait_inactive(0);
+    $display("single rules: %0d urgent, %0d threshold publishes", urgent_publishes,
+             threshold_publishes);
+
+    $display("cycle %0d: random traffic", cycle);
+
+    // random traffic on eight rings in both modes with backpressure and reordered responses
+    host.aw_ready_percent = 70;
+    host.w_ready_percent = 80;
+    host.jitter = 100;
+    request_percent = 8;
+    configure_ring(RequestRing, 12, RING_LOW_LATENCY, 1, 0, 0);
+    start_ring(RequestRing);
+    random_rings(8, 2);
+    wait_cycles(40000);
+
+    // stalled hosts fill their rings
+    for (int ring = 0; ring < 4; ring++) consumer_stalled[ring] = 1;
+    consumer_stalled[RequestRing] = 1;
+    wait_cycles(8000);
+    for (int ring = 0; ring < 4; ring++) consumer_stalled[ring] = 0;
+    consumer_stalled[RequestRing] = 0;
+    wait_cycles(10000);
+
+    $display("cycle %0d: quiesce", cycle);
+
+    // quiesce with writes in flight
+    while (host.outstanding_bursts == 0) @(negedge clk);
+    quiesce = 1;
+    quiesce_cycle = cycle;
+    wait_cycles(StopLag + 1);
+    begin
+      automatic int start = cycle;
+      while (host.outstanding_bursts > 0 || m_axi_req.aw_valid || m_axi_req.w_valid) begin
+        @(negedge clk);
+        if (cycle - start > 5000) fail("writes still outstanding long after quiesce");
+      end
+      wait_cycles(4);
+      if (!idle) fail("not idle after the last response while quiesced");
+      wait_cycles(2000);
+      if (!idle || host.outstanding_bursts != 0) fail("the quiesced block issued writes");
+    end
+    @(negedge clk);
+    quiesce = 0;
+    quiesce_end = cycle;
+    quiesce_cycle = -1;
+    wait_cycles(10000);
+
+    $display("cycle %0d: disable", cycle);
+
+    // disable with writes outstanding, then enable afresh
+    begin
+      automatic int ring = 3;
+      automatic int start = cycle;
+      while (host.ring_outstanding[ring] == 0) begin
+        @(negedge clk);
+        if (cycle - start > 20000) fail("ring 3 never had writes outstanding");
+      end
+      disables_with_writes++;
+      disable_ring(ring);
+      wait_inactive(ring);
+      wait_cycles(2);
+      start_ring(ring);
+      wait_cycles(3);
+      if (write_pointer[ring] != 0 || published_pointer[ring] != 0)
+        fail($sformatf(
+             "ring 3 enabled with write pointer %0d and published pointer %0d",
+             write_pointer[ring],
+             published_pointer[ring]
+             ));
+    end
+    wait_cycles(8000);
+
+    $display("cycle %0d: write errors", cycle);
+
+    // SLVERR on a burst of ring 5 and DECERR on a writeback of ring 6
+    host.fail_data[5] = 1;
+    host.fail_writeback[6] = 1;
+    begin
+      automatic int start = cycle;
+      while (!stopped[5] || !stopped[6]) begin
+        @(negedge clk);
+        for (int ring = 5; ring <= 6; ring++)
+        if (host.error_cycle[ring] >= 0 && cycle > host.error_cycle[ring] + 3) begin
+          automatic logic [1:0] expected = ring == 5 ? 2'b01 : 2'b10;
+          if (!stopped[ring] && !error[ring])
+            fail($sformatf("ring %0d error output low after a write error", ring));
+          if (!stopped[ring] && (error_status_seen[ring] & expected) == 0)
+            fail($sformatf(
+                 "ring %0d error status %b after a write error", ring, error_status_seen[ring]));
+          stop_on_error(ring);
+        end
+        if (cycle - start > 40000 + 100 * host.latency) fail("the write errors were never reached");
+      end
+      for (int ring = 5; ring <= 6; ring++) begin
+        enabled[ring] = 0;
+        disabled_cycle[ring] = cycle;
+        wait_inactive(ring);
+      end
+      wait_cycles(100);
+      for (int ring = 5; ring <= 6; ring++) start_ring(ring);
+    end
+    wait_cycles(8000);
+
+    $display("cycle %0d: slot exhaustion", cycle);
+
+    // slot exhaustion: sixteen rings of 48-byte records at 1 us latency
+    host.aw_ready_percent = 100;
+    host.w_ready_percent = 100;
+    host.jitter = 0;
+    short_records = 1;
+    grant_gap = 0;
+    consume_delay_max = 4;
+    for (int ring = 0; ring < DataRings; ring++) disable_ring(ring);
+    for (int ring = 0; ring < DataRings; ring++) wait_inactive(ring);
+    for (int ring = 0; ring < DataRings; ring++) begin
+      configure_ring(ring, 15, RING_LOW_LATENCY, 1, 0, 0);
+      urgent_kinds[ring] = 8'h00;
+      item_percent[ring] = 1000;
+      start_ring(ring);
+    end
+    host.max_bursts = 0;
+    host.max_beats = 0;
+    check_publish_latency = 0;
+    wait_cycles(20000);
+    $display("slot exhaustion: at most %0d bursts and %0d beats outstanding", host.max_bursts,
+             host.max_beats);
+    // the slots run out only when responses take about 1 us or more
+    if (host.latency >= 320 && host.max_bursts < 64 && host.max_beats < 192)
+      fail($sformatf("the write slots were never exhausted, %0d bursts at most", host.max_bursts));
+    drain(60000);
+    check_publish_latency = 1;
+    short_records = 0;
+    consume_delay_max = 40;
+
+    $display("cycle %0d: reset in traffic", cycle);
+
+    // reset in mid-traffic, with the host memory reset alongside
+    host.aw_ready_percent = 70;
+    host.w_ready_percent = 80;
+    host.jitter = 100;
+    request_percent = 8;
+    random_rings(6, 2);
+    wait_cycles(5000 + $urandom_range(3000));
+    while (host.outstanding_bursts == 0) @(negedge clk);
+    resets_in_traffic++;
+    reset_block(4);
+
+    // the first cycle after reset brings an enable, a grant and a request together
+    configure_ring(RequestRing, 12, RING_LOW_LATENCY, 1, 0, 0);
+    start_ring(RequestRing);
+    random_rings(6, 2);
+    for (int lane = 0; lane < Lanes; lane++) queue_push(0, lane, make_item(0, lane));
+    for (int lane = 0; lane < Lanes; lane++) begin
+      queue_items[0][lane] = 1;
+      queue_head_bytes[0][lane] = 17'(head_bytes(0, lane));
+    end
+    grant_valid = 1;
+    grant_ring = '0;
+    grant_urgent = 0;
+    grant_budget = 17'h1ffff;
+    grant_state = GrantOffer;
+    request_item = make_request();
+    request_valid = 1;
+    request_flit = '0;
+    request_flit.sop = 1;
+    request_flit.eop = 1;
+    request_flit.urgent = 1;
+    request_flit.item = request_item.item;
+    request_flit.data = request_item.beat[0];
+    first_cycle_accesses++;
+    wait_cycles(20000);
+
+    drain(80000);
+
+    // a record that fits is written while earlier ones wait for a publish
+    disable_ring(0);
+    wait_inactive(0);
+    configure_ring(0, 12, RING_LOW_LATENCY, 0, 0, 0);
+    urgent_kinds[0] = 8'h00;
+    start_ring(0);
+    push_when_room(0, 0, make_message(0, 0, 1000));
+    push_when_room(0, 0, make_message(0, 0, 1000));
+    begin
+      automatic int start = cycle;
+      while (record_pulses[0] < 2) begin
+        @(negedge clk);
+        if (cycle - start > 5000)
+          fail($sformatf(
+               "ring 0 holds back a record that fits, %0d bytes used, space_ok %b",
+               write_pointer[0],
+               space_ok[0]
+               ));
+      end
+    end
+    disable_ring(0);
+    wait_inactive(0);
+
+    $display("%0d grants, %0d markers, %0d exact ends, %0d bursts, %0d writebacks", grants,
+             markers_seen, exact_ends, host.bursts_issued, host.writeback_count);
+    $display("publishes: %0d urgent, %0d threshold, %0d timer, %0d without new records",
+             urgent_publishes, threshold_publishes, timer_publishes, empty_publishes);
+    $display("longest wait of a writeback after its rule and responses: %0d cycles", worst_issue);
+    $display("%0d irq clears met a publish response, %0d write errors, %0d disables with writes",
+             clears_raced, errors_seen, disables_with_writes);
+    $display("%0d resets in traffic, %0d first-cycle accesses", resets_in_traffic,
+             first_cycle_accesses);
+    if (host.late_failure != "") fail(host.late_failure);
+    if (timer_publishes == 0) fail("no timer publish was seen");
+    if (errors_seen != 2) fail("the write error cases did not run");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
