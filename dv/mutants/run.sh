@@ -39,7 +39,7 @@ if [ "${1:-}" = --row ]; then
   fi
   mv "$dir/mutated.sv" "$dir/$file"
 
-  if ! make --no-print-directory -C "$dir" -f "$root/Makefile" "build/test/$test/result" \
+  if ! make --no-print-directory -C "$dir" -f "$root/Makefile" BUILD=build "build/test/$test/result" \
     > "$dir/make.log" 2>&1; then
     echo harness-error > "$dir/outcome"
     exit 0
