@@ -144,3 +144,7 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+# synthesis
+
+include syn/synth.mk

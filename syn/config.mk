@@ -1,0 +1,46 @@
+HFH_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+# design
+export PLATFORM = asap7
+export DESIGN_NAME ?= hfh
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# file list, with +define+ and +incdir+ lines, relative to the repository root
+HFH_FILELIST ?= rtl/hfh_full.f
+HFH_FILELIST_WORDS := $(shell cd $(HFH_ROOT) && expand() { \
+  while read -r word rest; do \
+    case "$$word" in \
+      (-f) expand "$$rest" ;; \
+      (""|//*) ;; \
+      (*) echo "$$word" ;; \
+    esac; \
+  done < "$$1"; }; expand $(HFH_FILELIST))
+ifeq ($(HFH_FILELIST_WORDS),)
+  $(error file list $(HFH_FILELIST) is empty or missing)
+endif
+
+export VERILOG_FILES = $(addprefix $(HFH_ROOT)/,$(filter-out +%,$(HFH_FILELIST_WORDS)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(HFH_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(HFH_FILELIST_WORDS))))
+export VERILOG_DEFINES = -DHFH_MACROS $(patsubst +define+%,-D%,$(filter +define+%,$(HFH_FILELIST_WORDS)))
+export SDC_FILE = $(HFH_ROOT)/syn/constraints.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# memory macros that rtl/hfh_ram_1r1w.sv and rtl/hfh_ram_sp.sv can tile
+HFH_MACRO_CELLS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+  fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(HFH_MACRO_CELLS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HFH_MACRO_CELLS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export MACRO_PLACE_HALO = 2 2

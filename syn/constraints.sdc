@@ -1,0 +1,33 @@
+set clk_period 3125
+create_clock -name core_clock -period $clk_period [get_ports clk_i]
+
+# data ports
+# rst_ni gets no input delay, so no path from it is timed before placement. It is an unbuffered
+# high-fanout net until the reset tree is built, and its deassertion is synchronized in the top by
+# hfh_reset_sync, so recovery and removal are closed after the tree exists.
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_full_name $port] ne "rst_ni"} {
+    lappend data_inputs $port
+  }
+}
+
+# A path between two units is cut at the port, and each side gets half of the period. An input
+# can change 30 ps after the edge at the earliest, and an output must hold 30 ps for the hold
+# time of a fast-corner flop.
+set io_max_delay 1560
+set io_min_delay 30
+
+set_input_delay -clock core_clock -max $io_max_delay $data_inputs
+set_input_delay -clock core_clock -min $io_min_delay $data_inputs
+set_output_delay -clock core_clock -max $io_max_delay [all_outputs]
+set_output_delay -clock core_clock -min [expr {-$io_min_delay}] [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# path groups for the reports
+set registers [all_registers]
+group_path -name in2reg -from $data_inputs -to $registers
+group_path -name reg2out -from $registers -to [all_outputs]
+group_path -name in2out -from $data_inputs -to [all_outputs]
+group_path -name reg2reg -from $registers -to $registers

@@ -1,0 +1,26 @@
+module fakeregfile_128x64 (
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out
+);
+
+  logic [63:0] mem[128];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+    end
+  end
+
+  // a read of the word being written returns the old word, and no read leaves the output undefined
+  always_ff @(posedge rclk) begin
+    rdata_out <= ren_in ? mem[raddr_in] : 'x;
+  end
+
+endmodule
