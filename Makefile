@@ -1,4 +1,5 @@
 SHELL := /bin/bash
+MAKEFILE_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 .SHELLFLAGS := -eu -o pipefail -c
 .DELETE_ON_ERROR:
 
@@ -147,4 +148,4 @@ FORCE:
 
 # synthesis
 
-include syn/synth.mk
+include $(MAKEFILE_DIR)syn/synth.mk
