@@ -108,7 +108,7 @@ Open design points:
 - hfh_rx_parse delays a payload beat by 4 to 6 cycles depending on how the payload falls across beats, so first arrival between two copies completing within two cycles of each other is decided inside the block and not by the MAC cycle alone.
 - Committed channel settings and subscriptions are planned as flop arrays of about 15 kbit, above the 4,096-bit limit for arrays outside the RAM wrappers. This is open for hfh_regs.
 - The range assertions of hfh_ram_1r1w are not gated by reset, so a unit must keep the read and write enables of a RAM with a depth that is not a power of two low in reset.
-- Mutant M06 (a reset value of a data register in hfh_frame) survives and is waived with its reason in the table, argued from the code and not proved with eqy or mcy.
+- Mutants M06 (a reset value of a data register in hfh_frame) and M08 (a narrower cast of a clamped deficit in hfh_sched) survive and are waived with their reasons in the table. Both are argued equivalent from the code and not proved with eqy or mcy, and they use up the two waivers allowed.
 - The `_smoke` tests were written by the designers of their units, so they check the RTL against the designer's own reading of the specification.
 
 ## Measured results
@@ -124,7 +124,7 @@ The four targets of the customer are measured end to end, which needs the top le
 | sustained write rate, 64 outstanding four-beat bursts at 1 us write latency | 131 Gb/s (51.2 bytes per cycle) | 50.62 bytes per cycle (129.6 Gb/s) in delivery_perf, missed | test |
 | delivery path latency, lane input to AW handshake, 80% load of 48-byte records on 4 rings | 9 cycles plus slot wait (budget of doc/architecture.rst) | p50 729, p99.9 790 cycles, missed with drops | test |
 | protocol models | every state explored, no error, within 300 s each | recovery 459,096 states in 42 s, pipeline 631,135 states in 95 s | model |
-| mutants killed | 30 of 30, at most two waived | 9 drawn for hfh_rx_parse, hfh_frame and hfh_sched, see dv/mutants/mutants.tsv | mutants-ci |
+| mutants killed | 30 of 30, at most two waived | 9 drawn for hfh_rx_parse, hfh_frame and hfh_sched: 7 killed, 2 survive and are waived (M06, M08), see dv/mutants/mutants.tsv | mutants-ci |
 | line and branch coverage | 90% | not measured (make coverage does not exist yet) | coverage |
 | full-size timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | worst setup slack hfh_rx_parse +1,302 ps, hfh_frame +487 ps, hfh_sched +57 ps, hfh_ring -1,261 ps (input to output, register to register +908 ps); hfh_fanout had not finished; the whole block not measured (no top level) | synth-unit |
 | reduced-size layout, ASAP7 | routed, no DRC violation, no negative setup or hold slack | not run (make pnr does not exist yet) | pnr |
