@@ -84,6 +84,7 @@ package hfh_pkg;
   localparam int unsigned SessionW = 80;
   localparam int unsigned StampW = 16;
   localparam int unsigned TickW = 16;
+  localparam int unsigned PacketFlitsW = 8;
 
   localparam int unsigned StreamW = 128;
   localparam int unsigned StreamBytes = StreamW / 8;
@@ -276,22 +277,23 @@ package hfh_pkg;
 
   // frame to lane: message descriptor
   typedef struct packed {
-    hfh_kind_e            kind;
-    logic [ChannelW-1:0]  channel;
-    hfh_line_e            line;
-    logic [PortW-1:0]     port;
-    logic [PositionW-1:0] position;
-    logic [IndexW-1:0]    index;
-    logic [TimeW-1:0]     timestamp;
-    logic [LengthW-1:0]   length;
-    logic [StampW-1:0]    stamp;
-    logic                 packet_mode;
-    logic                 first_in_packet;
-    logic                 last_in_packet;
-    logic                 aborted;
-    logic [SessionW-1:0]  session;
-    logic [ContextW-1:0]  request_context;
-    logic [7:0]           generation;
+    hfh_kind_e               kind;
+    logic [ChannelW-1:0]     channel;
+    hfh_line_e               line;
+    logic [PortW-1:0]        port;
+    logic [PositionW-1:0]    position;
+    logic [IndexW-1:0]       index;
+    logic [TimeW-1:0]        timestamp;
+    logic [LengthW-1:0]      length;
+    logic [StampW-1:0]       stamp;
+    logic                    packet_mode;
+    logic                    first_in_packet;
+    logic                    last_in_packet;
+    logic                    aborted;
+    logic [SessionW-1:0]     session;
+    logic [ContextW-1:0]     request_context;
+    logic [7:0]              generation;
+    logic [PacketFlitsW-1:0] packet_flits;
   } hfh_message_t;
 
   typedef struct packed {
@@ -301,19 +303,20 @@ package hfh_pkg;
 
   // lane output and delivery: item descriptor
   typedef struct packed {
-    hfh_kind_e            kind;
-    logic [ChannelW-1:0]  channel;
-    hfh_line_e            line;
-    logic [PositionW-1:0] position;
-    logic [PositionW-1:0] position_last;
-    logic [IndexW-1:0]    index;
-    logic [TimeW-1:0]     timestamp;
-    logic [LengthW-1:0]   length;
-    logic [EpochW-1:0]    epoch;
-    logic                 packet_mode;
-    logic                 first_in_packet;
-    logic                 last_in_packet;
-    logic                 delivery_drop;
+    hfh_kind_e               kind;
+    logic [ChannelW-1:0]     channel;
+    hfh_line_e               line;
+    logic [PositionW-1:0]    position;
+    logic [PositionW-1:0]    position_last;
+    logic [IndexW-1:0]       index;
+    logic [TimeW-1:0]        timestamp;
+    logic [LengthW-1:0]      length;
+    logic [EpochW-1:0]       epoch;
+    logic                    packet_mode;
+    logic                    first_in_packet;
+    logic                    last_in_packet;
+    logic                    delivery_drop;
+    logic [PacketFlitsW-1:0] packet_flits;
   } hfh_item_t;
 
   // one item start or one data beat per cycle
@@ -408,12 +411,13 @@ package hfh_pkg;
 
   // gap to buf: cells, links and frees
   typedef struct packed {
-    hfh_line_e          line;
-    logic [TimeW-1:0]   timestamp;
-    logic [LengthW-1:0] length;
-    logic [IndexW-1:0]  index;
-    logic               first_in_packet;
-    logic               last_in_packet;
+    hfh_line_e               line;
+    logic [TimeW-1:0]        timestamp;
+    logic [LengthW-1:0]      length;
+    logic [IndexW-1:0]       index;
+    logic                    first_in_packet;
+    logic                    last_in_packet;
+    logic [PacketFlitsW-1:0] packet_flits;
   } hfh_cell_desc_t;
 
   typedef struct packed {
