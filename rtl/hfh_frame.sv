@@ -22,7 +22,8 @@ module hfh_frame
     output hfh_pkg::hfh_beat_t                                 beat_o,
     input  logic                                               beat_ready_i,
     output logic                                               drop_valid_o,
-    output hfh_pkg::hfh_drop_e                                 drop_reason_o
+    output hfh_pkg::hfh_drop_e                                 drop_reason_o,
+    output logic                                               busy_o
 );
 
   // Messages of 16 bytes or more are split at one input beat per cycle. The input buffer
@@ -49,7 +50,8 @@ module hfh_frame
       .out_valid_o      (staged_valid),
       .out_o            (staged),
       .out_ready_i      (staged_ready),
-      .may_stall_o      (may_stall)
+      .may_stall_o      (may_stall),
+      .busy_o           (busy_o)
   );
 
   // length field candidates
@@ -225,6 +227,10 @@ module hfh_frame
   last_beat_commits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (beat_store[0] && beat_write_data[0].last) || beat_store[1] |-> commit || rollback);
+
+  packet_flits_first_only_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push && !descriptor.first_in_packet |-> descriptor.packet_flits == '0);
 
   port_meta_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -63,6 +63,17 @@ module hfh_frame_event
     end
   end
 
+  // flit bound on the first descriptor of a packet, saturating
+  localparam int unsigned BoundW = PosW + 1;
+  localparam logic [BoundW-1:0] FlitsMax = (1 << hfh_pkg::PacketFlitsW) - 1;
+
+  logic [BoundW-1:0] flit_bound;
+  logic [hfh_pkg::PacketFlitsW-1:0] packet_flits;
+
+  assign flit_bound = BoundW'(packet_i.payload_flits) + BoundW'(packet_i.message_bound);
+  assign packet_flits = (flit_bound > FlitsMax) ? FlitsMax[hfh_pkg::PacketFlitsW-1:0]
+                                                : flit_bound[hfh_pkg::PacketFlitsW-1:0];
+
   // positions wrap at the width of the sequence field
   always_comb begin
     for (int unsigned k = 0; k < SequenceBytes; k++) begin
@@ -107,6 +118,7 @@ module hfh_frame_event
     descriptor_o.session = packet_i.session;
     descriptor_o.request_context = packet_i.meta.request_context;
     descriptor_o.generation = packet_i.meta.generation;
+    descriptor_o.packet_flits = descriptor_o.first_in_packet ? packet_flits : '0;
   end
 
   // one drop pulse per failed packet

@@ -19,7 +19,8 @@ module hfh_frame_input
     output logic                                               out_valid_o,
     output staged_beat_t                                       out_o,
     input  logic                                               out_ready_i,
-    output logic                                               may_stall_o
+    output logic                                               may_stall_o,
+    output logic                                               busy_o
 );
 
   localparam int unsigned ChannelIndexW = $clog2(CFG.num_channels);
@@ -59,6 +60,14 @@ module hfh_frame_input
     settings.has_count = count_width != 2'd0;
     settings.packet_mode = chosen.packet_sequencing;
     settings.sequence_bytes = sequence_width;
+
+    // smallest message the profile allows, rounded down to a power of two
+    settings.message_shift = '0;
+    for (int unsigned k = 1; k < 9; k++) begin
+      if (field_end[k]) begin
+        settings.message_shift = ShiftW'(k);
+      end
+    end
 
     // session ids are byte strings kept in wire order, so their byte order flag is ignored
     for (int unsigned k = 0; k < SessionBytes; k++) begin
@@ -132,17 +141,42 @@ module hfh_frame_input
     end
   end
 
+  // The channel's profile is chosen when the first beat is accepted. Its fields are read when
+  // that beat leaves the buffer, so the frame stays busy while a first beat waits.
+  logic [ProfileIndexW-1:0] profile_buffer_q [DEPTH];
+  logic [ProfileIndexW-1:0] incoming_profile;
+  logic [ProfileIndexW-1:0] source_profile;
+  logic [       CountW-1:0] firsts_q;
+  logic                     first_push;
+  logic                     first_pop;
+
+  assign incoming_profile = channel_profile_i[in_i.meta.channel[ChannelIndexW-1:0]][ProfileIndexW-1:0];
+  assign source_profile = (count_q != '0) ? profile_buffer_q[head_q] : incoming_profile;
+  assign first_push = push && in_i.first;
+  assign first_pop = pop && buffer_q[head_q].beat.first;
+
   always_ff @(posedge clk_i) begin
     if (push) begin
       buffer_q[tail_q] <= incoming;
+      profile_buffer_q[tail_q] <= incoming_profile;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      firsts_q <= '0;
+    end else begin
+      firsts_q <= firsts_q + CountW'(first_push) - CountW'(first_pop);
+    end
+  end
+
+  assign busy_o = (accept && in_i.first) || inside_q || (firsts_q != '0);
 
   // profile lookup at packet start
   hfh_pkg::hfh_profile_t profile;
   staged_beat_t          staged;
 
-  assign profile = profile_i[channel_profile_i[source.beat.meta.channel[ChannelIndexW-1:0]][ProfileIndexW-1:0]];
+  assign profile = profile_i[source_profile];
 
   always_comb begin
     staged.entry = source;
@@ -197,8 +231,11 @@ module hfh_frame_input
 
   profile_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load && source.beat.first
-      |-> 32'(channel_profile_i[source.beat.meta.channel[ChannelIndexW-1:0]]) < CFG.num_profiles);
+      accept && in_i.first
+      |-> 32'(channel_profile_i[in_i.meta.channel[ChannelIndexW-1:0]]) < CFG.num_profiles);
+
+  firsts_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) firsts_q <= count_q);
 
   beat_index_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -9,6 +9,9 @@ package hfh_frame_pkg;
   localparam int unsigned SumW = PosW + 3;
   localparam int unsigned OffsetW = 9;
   localparam int unsigned SlotW = $clog2(hfh_pkg::BeatBytes);
+  localparam int unsigned ShiftW = 4;
+  localparam int unsigned BeatShift = $clog2(hfh_pkg::BeatBytes);
+  localparam int unsigned PayloadFlitsW = PosW + 1 - BeatShift;
 
   // header bytes captured per packet
   localparam int unsigned SessionBytes = hfh_pkg::SessionW / 8;
@@ -36,6 +39,7 @@ package hfh_frame_pkg;
     logic                                 has_count;
     logic                                 packet_mode;
     logic [3:0]                           sequence_bytes;
+    logic [ShiftW-1:0]                    message_shift;
     logic [CaptureBytes-1:0]              capture_enable;
     logic [CaptureBytes-1:0][OffsetW-1:0] capture_position;
   } settings_t;
@@ -95,6 +99,8 @@ package hfh_frame_pkg;
     logic [3:0]                    sequence_bytes;
     logic [hfh_pkg::SessionW-1:0]  session;
     logic [hfh_pkg::PositionW-1:0] sequence_number;
+    logic [PayloadFlitsW-1:0]      payload_flits;
+    logic [PosW-1:0]               message_bound;
   } packet_info_t;
 
 endpackage

@@ -40,6 +40,9 @@ module hfh_frame_split
   hfh_pkg::hfh_payload_meta_t                       meta_q;
   logic                                             packet_mode_q;
   logic                       [                3:0] sequence_bytes_q;
+  logic                       [  PayloadFlitsW-1:0] payload_flits_q;
+  logic                       [           PosW-1:0] message_bound_q;
+  logic                                             has_count_q;
 
   logic                                             opening;
   logic                                             walk_skip;
@@ -66,6 +69,12 @@ module hfh_frame_split
   assign error_beat = beat.last && beat.error;
   assign started = walk_first <= final_byte;
   assign starts_here = started && (walk_first[PosW-1:LaneW] == in_i.index);
+
+  // flit bound of the packet, from the payload length and the message count or its bound
+  logic [PayloadFlitsW-1:0] payload_flits;
+
+  assign payload_flits = PayloadFlitsW'(({1'b0, beat.meta.payload_bytes}
+      + (PosW + 1)'(hfh_pkg::BeatBytes - 1)) >> BeatShift);
 
   // header capture
   for (genvar k = 0; k < CaptureBytes; k++) begin : gen_capture
@@ -266,6 +275,9 @@ module hfh_frame_split
       meta_q <= '0;
       packet_mode_q <= 1'b0;
       sequence_bytes_q <= '0;
+      payload_flits_q <= '0;
+      message_bound_q <= '0;
+      has_count_q <= 1'b0;
     end else if (in_valid_i) begin
       resume_q <= stall;
       skip_q <= skip_d;
@@ -280,6 +292,9 @@ module hfh_frame_split
         meta_q <= beat.meta;
         packet_mode_q <= settings.packet_mode;
         sequence_bytes_q <= settings.sequence_bytes;
+        payload_flits_q <= payload_flits;
+        message_bound_q <= beat.meta.payload_bytes >> settings.message_shift;
+        has_count_q <= settings.has_count;
       end
     end
   end
@@ -316,7 +331,9 @@ module hfh_frame_split
           packet_mode: packet_mode_q,
           sequence_bytes: sequence_bytes_q,
           session: capture_q[8*SessionFirst+:hfh_pkg::SessionW],
-          sequence_number: capture_q[8*SequenceFirst+:hfh_pkg::PositionW]
+          sequence_number: capture_q[8*SequenceFirst+:hfh_pkg::PositionW],
+          payload_flits: payload_flits_q,
+          message_bound: has_count_q ? capture_q[8*CountFirst+:16] : message_bound_q
       };
 
 `ifndef SYNTHESIS

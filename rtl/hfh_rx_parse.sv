@@ -23,7 +23,8 @@ module hfh_rx_parse
     output logic                          out_valid_o,
     output hfh_payload_beat_t             out_o,
     output logic                          drop_valid_o,
-    output hfh_drop_e                     drop_reason_o
+    output hfh_drop_e                     drop_reason_o,
+    output logic                          accepted_o
 );
 
   // beat index saturates once every header field is behind it
@@ -594,13 +595,15 @@ module hfh_rx_parse
     end
   end
 
-  // drop report, one per frame at its last beat
+  // drop or accept report, one per frame at its last beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_valid_o  <= 1'b0;
       drop_reason_o <= DROP_RUNT;
+      accepted_o    <= 1'b0;
     end else begin
       drop_valid_o <= 1'b0;
+      accepted_o   <= 1'b0;
       if (late_valid_q && late_last_q) begin
         drop_valid_o <= 1'b1;
         if (late_disabled_q) begin
@@ -619,6 +622,7 @@ module hfh_rx_parse
           drop_reason_o <= DROP_LENGTH;
         end else begin
           drop_valid_o <= 1'b0;
+          accepted_o   <= 1'b1;
         end
       end
     end
@@ -650,7 +654,7 @@ module hfh_rx_parse
 
   quiet_in_reset_a :
   assert property (@(posedge clk_i)
-      !rst_ni |=> !out_valid_o && !drop_valid_o && !rsp_valid_o && !cmd_ready_o);
+      !rst_ni |=> !out_valid_o && !drop_valid_o && !accepted_o && !rsp_valid_o && !cmd_ready_o);
 
   // input stream
   keep_full_before_last_a :
@@ -699,6 +703,14 @@ module hfh_rx_parse
   // the drop pulse follows its frame end by a fixed delay, so a frame gets at most one
   one_drop_per_frame_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_valid_o |-> $past(
+      in_valid_q && in_last_q, 3
+  ));
+
+  drop_or_accept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(drop_valid_o && accepted_o));
+
+  accepted_frame_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accepted_o |-> $past(
       in_valid_q && in_last_q, 3
   ));
 

@@ -109,6 +109,7 @@ module tb_frame_smoke;
   logic                             beat_ready;
   logic                             drop_valid;
   hfh_drop_e                        drop_reason;
+  logic                             busy;
 
   hfh_frame #(
       .CFG     (CFG),
@@ -129,7 +130,8 @@ module tb_frame_smoke;
       .beat_o           (beat),
       .beat_ready_i     (beat_ready),
       .drop_valid_o     (drop_valid),
-      .drop_reason_o    (drop_reason)
+      .drop_reason_o    (drop_reason),
+      .busy_o           (busy)
   );
 
   // profiles
@@ -274,6 +276,9 @@ module tb_frame_smoke;
     bit                             done;
     bit                             failed;
     hfh_drop_e                      reason;
+    int unsigned                    smallest;
+    int unsigned                    bound;
+    int unsigned                    packet_flits;
 
     result = new();
     profile = profiles[channel_profiles[packet.channel]];
@@ -303,6 +308,14 @@ module tb_frame_smoke;
       count = int'(wire_value(packet, profile.count_offset, count_width, profile.count_big_endian));
     end
     mask = (sequence_width >= 8) ? '1 : (64'd1 << (8 * sequence_width)) - 1;
+
+    // flit bound of the packet: payload flits plus the count, or without a count field the
+    // payload over the smallest message rounded down to a power of two
+    smallest = 1;
+    while (smallest * 2 <= field_offset + field_bytes) smallest *= 2;
+    bound = has_count ? count : size / smallest;
+    packet_flits = (size + BeatBytes - 1) / BeatBytes + bound;
+    if (packet_flits > 255) packet_flits = 255;
 
     template = '0;
     template.channel = ChannelW'(packet.channel);
@@ -338,6 +351,7 @@ module tb_frame_smoke;
         heartbeat.stamp = StampW'(packet.arrival[packet.arrival.size()-1]);
         heartbeat.first_in_packet = 1'b1;
         heartbeat.last_in_packet = 1'b1;
+        heartbeat.packet_flits = PacketFlitsW'(packet_flits);
         result.descriptors.push_back(heartbeat);
         result.arrivals.push_back(packet.arrival[packet.arrival.size()-1]);
         result.stamp_low.push_back(-1);
@@ -413,6 +427,7 @@ module tb_frame_smoke;
           message.stamp = StampW'(packet.arrival[last/Lanes]);
           message.first_in_packet = released == 0;
           message.last_in_packet = flagged_last;
+          message.packet_flits = (released == 0) ? PacketFlitsW'(packet_flits) : '0;
           result.descriptors.push_back(message);
           result.arrivals.push_back(packet.arrival[last/Lanes]);
           result.stamp_low.push_back(-1);
@@ -496,10 +511,11 @@ module tb_frame_smoke;
 
   function automatic void show(string label, hfh_message_t value);
     $display(
-        "  %s kind %0d ch %0d line %0d port %0d pos %0h idx %0d len %0d stamp %0d pm %0b f %0b l %0b a %0b session %h ctx %0d gen %0d time %h",
+        "  %s kind %0d ch %0d line %0d port %0d pos %0h idx %0d len %0d stamp %0d pm %0b f %0b l %0b a %0b session %h ctx %0d gen %0d time %h flits %0d",
         label, value.kind, value.channel, value.line, value.port, value.position, value.index,
         value.length, value.stamp, value.packet_mode, value.first_in_packet, value.last_in_packet,
-        value.aborted, value.session, value.request_context, value.generation, value.timestamp);
+        value.aborted, value.session, value.request_context, value.generation, value.timestamp,
+        value.packet_flits);
   endfunction
 
   // a stamp given as a range must lie between the first and the last beat of the packet
@@ -595,6 +611,18 @@ module tb_frame_smoke;
     end else begin
       desc_ready = 1'b0;
       beat_ready = 1'b0;
+    end
+  end
+
+  // busy from a packet's first beat to its last, and low once everything has drained
+  bit in_packet = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (((in_valid && in_beat.first) || in_packet) && !busy) begin
+        $fatal(1, "TEST FAILED: busy low inside a packet at cycle %0d", now);
+      end
+      if (in_valid) in_packet = !in_beat.last;
     end
   end
 
@@ -696,6 +724,7 @@ module tb_frame_smoke;
       end
     end
     idle(20);
+    if (busy) $fatal(1, "TEST FAILED: busy after every packet has drained, cycle %0d", now);
   endtask
 
   // random traffic

@@ -25,6 +25,7 @@ module tb_rx_parse_smoke;
   hfh_payload_beat_t out;
   logic drop_valid;
   hfh_drop_e drop_reason;
+  logic accepted;
 
   hfh_rx_parse #(
       .PORT(Port)
@@ -43,7 +44,8 @@ module tb_rx_parse_smoke;
       .out_valid_o  (out_valid),
       .out_o        (out),
       .drop_valid_o (drop_valid),
-      .drop_reason_o(drop_reason)
+      .drop_reason_o(drop_reason),
+      .accepted_o   (accepted)
   );
 
   int unsigned cycle = 0;
@@ -320,6 +322,7 @@ module tb_rx_parse_smoke;
   frame_c frames[$];
   frame_c expected_out[$];
   frame_c expected_drop[$];
+  frame_c expected_report[$];
 
   function automatic void add(frame_c f);
     predict(f);
@@ -332,6 +335,7 @@ module tb_rx_parse_smoke;
     frames.push_back(f);
     if (f.forwarded) expected_out.push_back(f);
     if (f.drop) expected_drop.push_back(f);
+    if (f.drop || f.forwarded) expected_report.push_back(f);
   endfunction
 
   // input driver
@@ -457,6 +461,34 @@ module tb_rx_parse_smoke;
       end
       void'(expected_drop.pop_front());
       checked_drops++;
+    end
+  end
+
+  // frame reports in frame order, a drop or an accept for every frame that is not discarded
+  int unsigned checked_accepts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (drop_valid || accepted)) begin
+      if (drop_valid && accepted) fail("drop and accept in one cycle");
+      if (expected_report.size() == 0) fail("frame report with no frame left to report");
+      if (accepted && expected_report[0].drop) begin
+        fail($sformatf(
+             "%s (frame %0d): accepted, expected drop %s",
+             expected_report[0].name,
+             expected_report[0].id,
+             expected_report[0].reason.name()
+             ));
+      end
+      if (drop_valid && !expected_report[0].drop) begin
+        fail($sformatf(
+             "%s (frame %0d): drop %s, expected accept",
+             expected_report[0].name,
+             expected_report[0].id,
+             drop_reason.name()
+             ));
+      end
+      if (accepted) checked_accepts++;
+      void'(expected_report.pop_front());
     end
   end
 
@@ -738,8 +770,10 @@ module tb_rx_parse_smoke;
     if (expected_out.size() != 0) fail($sformatf("%0d frames never came out", expected_out.size()));
     if (expected_drop.size() != 0)
       fail($sformatf("%0d drops never reported", expected_drop.size()));
-    $display("%0d frames sent, %0d forwarded and checked, %0d drops checked", frames.size(),
-             checked_frames, checked_drops);
+    if (expected_report.size() != 0)
+      fail($sformatf("%0d frames never reported", expected_report.size()));
+    $display("%0d frames sent, %0d forwarded and checked, %0d drops and %0d accepts checked",
+             frames.size(), checked_frames, checked_drops, checked_accepts);
     foreach (latency_count[latency]) begin
       $display("payload beats leaving %0d cycles after their input beat: %0d", latency,
                latency_count[latency]);
