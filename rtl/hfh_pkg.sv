@@ -180,6 +180,9 @@ package hfh_pkg;
     logic [TickW-1:0] combine_timer;
     logic [31:0]      threshold;
     logic [63:0]      writeback;
+    // hfh_ring: WRITE_LIMIT, read from the request ring's entry, 0 is the full limit
+    logic [8:0]       write_bursts;
+    logic [9:0]       write_beats;
   } hfh_ring_cfg_t;
 
   // subscription of one channel
