@@ -26,3 +26,10 @@ rtl/hfh_ring_track.sv
 rtl/hfh_ring_wdata.sv
 rtl/hfh_ring_publish.sv
 rtl/hfh_ring.sv
+rtl/hfh_regs_pkg.sv
+rtl/hfh_regs_lite.sv
+rtl/hfh_regs_global.sv
+rtl/hfh_regs_port.sv
+rtl/hfh_regs_channel.sv
+rtl/hfh_regs_stats.sv
+rtl/hfh_regs.sv
