@@ -33,3 +33,9 @@ rtl/hfh_regs_port.sv
 rtl/hfh_regs_channel.sv
 rtl/hfh_regs_stats.sv
 rtl/hfh_regs.sv
+rtl/hfh_buf_bank.sv
+rtl/hfh_buf_quota.sv
+rtl/hfh_buf.sv
+rtl/hfh_gap_timer.sv
+rtl/hfh_gap_drain.sv
+rtl/hfh_gap.sv
