@@ -17,6 +17,7 @@ rtl/hfh_fanout_queue.sv
 rtl/hfh_fanout_lane.sv
 rtl/hfh_fanout.sv
 rtl/hfh_sched.sv
+rtl/hfh_ring_pkg.sv
 rtl/hfh_ring_space.sv
 rtl/hfh_ring_pop.sv
 rtl/hfh_ring_format.sv
@@ -39,3 +40,4 @@ rtl/hfh_buf.sv
 rtl/hfh_gap_timer.sv
 rtl/hfh_gap_drain.sv
 rtl/hfh_gap.sv
+rtl/hfh_delivery.sv

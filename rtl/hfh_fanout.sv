@@ -19,6 +19,10 @@ module hfh_fanout #(
     output hfh_pkg::hfh_flit_t pop_flit_o,
     output logic [7:0] queue_items_o[CFG.num_rings][CFG.num_lanes],
     output logic [16:0] queue_head_bytes_o[CFG.num_rings][CFG.num_lanes],
+    output logic queue_present_o[CFG.num_rings][CFG.num_lanes],
+    output logic queue_more_o[CFG.num_rings][CFG.num_lanes],
+    output logic queue_next_valid_o[CFG.num_rings][CFG.num_lanes],
+    output logic [16:0] queue_next_bytes_o[CFG.num_rings][CFG.num_lanes],
     output logic queue_urgent_o[CFG.num_rings],
     output logic queue_backlog_o[CFG.num_rings],
     output logic drop_valid_o[CFG.num_rings][CFG.num_lanes]
@@ -128,6 +132,10 @@ module hfh_fanout #(
           .read_gap_urgent_o (read_gap_urgent[r][l]),
           .items_o           (queue_items_o[r][l]),
           .head_bytes_o      (queue_head_bytes_o[r][l]),
+          .present_o         (queue_present_o[r][l]),
+          .more_o            (queue_more_o[r][l]),
+          .next_valid_o      (queue_next_valid_o[r][l]),
+          .next_bytes_o      (queue_next_bytes_o[r][l]),
           .urgent_o          (queue_urgent[r][l]),
           .backlog_o         (queue_backlog[r][l])
       );
@@ -142,15 +150,16 @@ module hfh_fanout #(
     end
   end
 
-  // a record is at most the ring size less 64 bytes
+  // a record is at most half the ring size less 32 bytes, so that it fits the credit of
+  // hfh_sched together with its largest wrap skip
   always_comb begin
     for (int unsigned r = 0; r < NumRings; r++) begin
-      if (ring_size_log2_i[r] > 5'd16) begin
+      if (ring_size_log2_i[r] > 5'd17) begin
         ring_limit[r] = '1;
       end else if (ring_size_log2_i[r] < 5'd7) begin
         ring_limit[r] = '0;
       end else begin
-        ring_limit[r] = (17'd1 << ring_size_log2_i[r]) - 17'd64;
+        ring_limit[r] = (17'd1 << (ring_size_log2_i[r] - 5'd1)) - 17'd32;
       end
     end
   end
@@ -219,6 +228,7 @@ module hfh_fanout #(
       pop_flit_d.item.first_in_packet = 1'b0;
       pop_flit_d.item.last_in_packet  = 1'b0;
       pop_flit_d.item.delivery_drop   = 1'b1;
+      pop_flit_d.item.packet_flits    = '0;
       pop_flit_d.data                 = '0;
     end
   end

@@ -37,8 +37,7 @@ module hfh_fanout_lane #(
 
   localparam int unsigned NumRings = CFG.num_rings;
   localparam int unsigned Capacity = CFG.queue_beats;
-  localparam int unsigned PacketFlits = CFG.queue_beats / 2;
-  localparam int unsigned ConsumedW = $clog2(PacketFlits + 1);
+  localparam int unsigned ConsumedW = PacketFlitsW;
   localparam int unsigned FlitsW = LengthW - 5;
   localparam int unsigned SumW = FlitsW + 2;
 
@@ -55,6 +54,7 @@ module hfh_fanout_lane #(
     logic [PositionW-1:0] expected;
     logic [EpochW-1:0]    epoch;
     state_e               state;
+    logic [ConsumedW-1:0] reserved;
     logic [ConsumedW-1:0] consumed;
   } contiguity_t;
 
@@ -87,6 +87,7 @@ module hfh_fanout_lane #(
   hfh_item_t                            decide_item_q;
   logic              [    NumRings-1:0] decide_mask_q;
   logic              [    NumRings-1:0] decide_size_ok_q;
+  logic              [    NumRings-1:0] decide_packet_ok_q;
   logic              [    NumRings-1:0] decide_urgent_q;
   logic              [    NumRings-1:0] decide_gap_urgent_q;
   logic              [      FlitsW-1:0] decide_flits_q;
@@ -200,6 +201,9 @@ module hfh_fanout_lane #(
       for (int unsigned r = 0; r < NumRings; r++) begin
         decide_mask_q[r] <= in_subscription.ring_mask[r];
         decide_size_ok_q[r] <= in_bytes <= ring_limit_i[r];
+        // a message of the packet can be as long as its whole flit bound, so a packet whose
+        // bound could hold a record above the ring's limit is dropped whole at its start
+        decide_packet_ok_q[r] <= {3'd0, in_item.packet_flits, 6'd0} + 17'd32 <= ring_limit_i[r];
         decide_urgent_q[r]     <= in_item.kind[3] ? 1'b0
             : in_subscription.urgent_kinds[r][in_item.kind[2:0]];
         decide_gap_urgent_q[r] <= in_subscription.urgent_kinds[r][GapKindBit];
@@ -267,6 +271,7 @@ module hfh_fanout_lane #(
       logic   [     SumW-1:0] consumed_sum;
       logic   [     SumW-1:0] overflow;
       logic   [     SumW-1:0] consumed_next;
+      logic   [     SumW-1:0] reserved_next;
 
       known = row_known_i[r];
       state = known ? row[r].state : STATE_IDLE;
@@ -276,21 +281,25 @@ module hfh_fanout_lane #(
       basis_delta = decide_basis_q - row[r].expected;
       ahead = same_epoch && (position_delta != '0) && !position_delta[PositionW-1];
       covers = !basis_delta[PositionW-1];
+      // only the next message of the same packet continues it
       packet_more = in_packet && !decide_item_q.first_in_packet && same_epoch
-          && (state == STATE_PACKET || state == STATE_PACKET_DROP);
+          && position_delta == '0 && (state == STATE_PACKET || state == STATE_PACKET_DROP);
       snapshot_more = is_snapshot_item && same_epoch
           && (state == STATE_SNAP || state == STATE_SNAP_DROP);
       orphan = in_packet && !decide_item_q.first_in_packet && !packet_more;
 
-      unused = SumW'(PacketFlits) - SumW'(row[r].consumed);
+      unused = SumW'(row[r].reserved) - SumW'(row[r].consumed);
       release_open = (state == STATE_PACKET && !packet_more) ? unused : '0;
+      // a packet reserves its whole flit bound at its first message
       need = SumW'(decide_flits_q);
-      if (new_packet && need < SumW'(PacketFlits)) begin
-        need = SumW'(PacketFlits);
+      if (new_packet && need < SumW'(decide_item_q.packet_flits)) begin
+        need = SumW'(decide_item_q.packet_flits);
       end
-      fits_new = SumW'(alloc_i[r]) + need <= SumW'(Capacity) + release_open && decide_size_ok_q[r];
+      fits_new = SumW'(alloc_i[r]) + need <= SumW'(Capacity) + release_open && decide_size_ok_q[r]
+          && (!new_packet || decide_packet_ok_q[r]);
       consumed_sum = SumW'(row[r].consumed) + SumW'(decide_flits_q);
-      overflow = (consumed_sum > SumW'(PacketFlits)) ? consumed_sum - SumW'(PacketFlits) : '0;
+      overflow = (consumed_sum > SumW'(row[r].reserved)) ? consumed_sum - SumW'(row[r].reserved)
+          : '0;
       fits_more = SumW'(alloc_i[r]) + overflow <= SumW'(Capacity) && decide_size_ok_q[r];
       fits_snapshot = SumW'(alloc_i[r]) + SumW'(decide_flits_q) <= SumW'(Capacity)
           && decide_size_ok_q[r];
@@ -302,6 +311,7 @@ module hfh_fanout_lane #(
       row_next[r] = row[r];
       row_next[r].state = state;
       consumed_next = SumW'(row[r].consumed);
+      reserved_next = SumW'(row[r].reserved);
       if (!subscribed[r]) begin
         unreserve[r] = AllocW'(release_open);
         row_next[r].state = STATE_IDLE;
@@ -318,9 +328,10 @@ module hfh_fanout_lane #(
         if (state == STATE_PACKET && fits_more) begin
           admit[r] = 1'b1;
           reserve[r] = AllocW'(overflow);
-          consumed_next = (overflow != '0) ? SumW'(PacketFlits) : consumed_sum;
+          consumed_next = consumed_sum;
+          reserved_next = (overflow != '0) ? consumed_sum : reserved_next;
           if (decide_item_q.last_in_packet) begin
-            unreserve[r] = AllocW'(SumW'(PacketFlits) - consumed_next);
+            unreserve[r] = AllocW'(reserved_next - consumed_next);
             row_next[r].state = STATE_IDLE;
           end
         end else begin
@@ -342,12 +353,14 @@ module hfh_fanout_lane #(
         end
         if (new_packet) begin
           row_next[r].state = fits_new ? STATE_PACKET : STATE_PACKET_DROP;
-          consumed_next = (need == SumW'(PacketFlits)) ? SumW'(decide_flits_q) : SumW'(PacketFlits);
+          consumed_next = SumW'(decide_flits_q);
+          reserved_next = need;
         end else if (is_snap_begin) begin
           row_next[r].state = fits_new ? STATE_SNAP : STATE_SNAP_DROP;
         end
       end
       row_next[r].consumed = ConsumedW'(consumed_next);
+      row_next[r].reserved = ConsumedW'(reserved_next);
 
       // expected position
       known_next[r] = known;

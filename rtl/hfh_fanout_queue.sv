@@ -28,6 +28,10 @@ module hfh_fanout_queue #(
     output logic                                        read_gap_urgent_o,
     output logic               [                   7:0] items_o,
     output logic               [                  16:0] head_bytes_o,
+    output logic                                        present_o,
+    output logic                                        more_o,
+    output logic                                        next_valid_o,
+    output logic               [                  16:0] next_bytes_o,
     output logic                                        urgent_o,
     output logic                                        backlog_o
 );
@@ -221,20 +225,59 @@ module hfh_fanout_queue #(
     end
   end
 
+  // record after the head, for a choice made while the head is being popped; unknown for a
+  // cycle after the head moves, because the item RAM reads one entry ahead
+  logic              next_valid_d;
+  logic [BytesW-1:0] next_bytes_d;
+
+  always_comb begin
+    next_valid_d = 1'b0;
+    next_bytes_d = '0;
+    if (info_count_d != '0 && head_d.gap && !gap_done_d) begin
+      next_valid_d = 1'b1;
+      next_bytes_d = head_d.bytes;
+    end else if (!item_end && info_count_q > OneFlit) begin
+      next_valid_d = 1'b1;
+      next_bytes_d = next_view.gap ? GapRecordBytes : next_view.bytes;
+    end else if (!item_end && info_count_q == OneFlit && item_done) begin
+      next_valid_d = 1'b1;
+      next_bytes_d = push_info.gap ? GapRecordBytes : push_info.bytes;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_o <= 1'b0;
+      next_bytes_o <= '0;
+    end else if (flush_i) begin
+      next_valid_o <= 1'b0;
+      next_bytes_o <= '0;
+    end else begin
+      next_valid_o <= next_valid_d;
+      next_bytes_o <= next_bytes_d;
+    end
+  end
+
   // registered status
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       items_o      <= '0;
+      present_o    <= 1'b0;
+      more_o       <= 1'b0;
       head_bytes_o <= '0;
       urgent_o     <= 1'b0;
       backlog_o    <= 1'b0;
     end else if (flush_i) begin
       items_o      <= '0;
+      present_o    <= 1'b0;
+      more_o       <= 1'b0;
       head_bytes_o <= '0;
       urgent_o     <= 1'b0;
       backlog_o    <= 1'b0;
     end else begin
       items_o <= (items_d > MaxItems) ? 8'd255 : items_d[7:0];
+      present_o <= items_d != '0;
+      more_o <= items_d > OneItem;
       if (info_count_d == '0) begin
         head_bytes_o <= '0;
       end else if (head_d.gap && !gap_done_d) begin

@@ -19,24 +19,14 @@ module hfh_ring #(
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                        irq_clear_i   [CFG.num_rings+1],
 
-    input  logic                      grant_valid_i,
-    input  logic [hfh_pkg::RingW-1:0] grant_ring_i,
-    input  logic                      grant_urgent_i,
-    input  logic [              16:0] grant_budget_i,
-    output logic                      grant_ready_o,
-
-    output logic                      served_valid_o,
-    output logic [hfh_pkg::RingW-1:0] served_ring_o,
-    output logic [              16:0] served_bytes_o,
-    output logic                      served_urgent_o,
-
-    output logic pop_valid_o,
-    output logic [hfh_pkg::RingW-1:0] pop_ring_o,
-    output logic pop_lane_o,
-    input logic pop_flit_valid_i,
-    input hfh_pkg::hfh_flit_t pop_flit_i,
-    input logic [7:0] queue_items_i[CFG.num_rings][CFG.num_lanes],
-    input logic [16:0] queue_head_bytes_i[CFG.num_rings][CFG.num_lanes],
+    input logic                                    pop_valid_i,
+    input logic               [hfh_pkg::RingW-1:0] pop_ring_i,
+    input logic                                    pop_sop_i,
+    input logic               [              16:0] pop_bytes_i,
+    input logic                                    pop_flit_valid_i,
+    input hfh_pkg::hfh_flit_t                      pop_flit_i,
+    input logic               [               7:0] queue_items_i     [CFG.num_rings][CFG.num_lanes],
+    input logic               [              16:0] queue_head_bytes_i[CFG.num_rings][CFG.num_lanes],
 
     input  logic               request_valid_i,
     input  hfh_pkg::hfh_flit_t request_flit_i,
@@ -45,24 +35,36 @@ module hfh_ring #(
     output axi_req_t m_axi_o,
     input  axi_rsp_t m_axi_i,
 
-    output logic        irq_o              [CFG.num_rings+1],
-    output logic        space_ok_o         [CFG.num_rings+1],
+    output logic        irq_o               [CFG.num_rings+1],
+    output logic        irq_status_o        [CFG.num_rings+1],
+    output logic        space_ok_o          [CFG.num_rings+1],
     output logic        request_pending_o,
+    output logic [16:0] request_bytes_o,
+    output logic        request_next_valid_o,
+    output logic [16:0] request_next_bytes_o,
+    output logic        hold_o,
+    output logic        ring_room_o         [CFG.num_rings+1],
+    output logic [31:0] space_return_o      [CFG.num_rings+1],
+    output logic        ring_active_o       [CFG.num_rings+1],
+    output logic        ring_clear_o        [CFG.num_rings+1],
     output logic        idle_o,
-    output logic        active_o           [CFG.num_rings+1],
-    output logic [31:0] write_pointer_o    [CFG.num_rings+1],
-    output logic [31:0] published_pointer_o[CFG.num_rings+1],
-    output logic        publish_o          [CFG.num_rings+1],
-    output logic        record_o           [CFG.num_rings+1],
+    output logic        active_o            [CFG.num_rings+1],
+    output logic [31:0] write_pointer_o     [CFG.num_rings+1],
+    output logic [31:0] published_pointer_o [CFG.num_rings+1],
+    output logic        publish_o           [CFG.num_rings+1],
+    output logic        record_o            [CFG.num_rings+1],
     output logic [16:0] record_bytes_o,
-    output logic        error_o            [CFG.num_rings+1],
-    output logic [ 1:0] error_status_o     [CFG.num_rings+1]
+    output logic        error_o             [CFG.num_rings+1],
+    output logic [ 1:0] error_status_o      [CFG.num_rings+1]
 );
 
   import hfh_pkg::*;
+  import hfh_ring_pkg::*;
 
   localparam int unsigned Rings = CFG.num_rings + 1;
-  localparam int unsigned CountW = $clog2(CFG.write_slots + 1);
+  localparam int unsigned CountW = $clog2(2 * CFG.write_slots + 1);
+  localparam int unsigned BurstLimit = CFG.write_slots;
+  localparam int unsigned BeatLimit = 2 * CFG.write_slots;
   localparam int unsigned GroupWords = 11;
   localparam int unsigned RequestIndex = CFG.num_rings;
   localparam logic [1:0] RespDecErr = 2'b11;
@@ -99,28 +101,28 @@ module hfh_ring #(
     RingDrain
   } ring_state_e;
 
-  ring_state_e             ring_state_q     [Rings];
-  logic        [      1:0] error_q          [Rings];
-  logic        [Rings-1:0] ring_active;
-  logic        [Rings-1:0] ring_clear;
-  logic        [Rings-1:0] drained;
+  ring_state_e                 ring_state_q  [Rings];
+  logic            [      1:0] error_q       [Rings];
+  logic            [Rings-1:0] ring_active;
+  logic            [Rings-1:0] ring_clear;
+  logic            [Rings-1:0] drained;
 
-  logic                    pop_granted;
-  logic        [RingW-1:0] pop_granted_ring;
-  logic                    ctx_valid;
-  logic        [RingW-1:0] ctx_ring;
-  logic                    event_valid;
-  logic        [RingW-1:0] event_ring;
-  logic                    group_valid;
-  logic        [RingW-1:0] group_ring;
-  logic        [Rings-1:0] track_busy;
+  logic            [Rings-1:0] pop_busy;
+  logic                        ctx_valid;
+  hfh_ring_ctx_t               ctx;
+  hfh_flit_t                   ctx_flit;
+  logic                        event_valid;
+  hfh_ring_event_t             event_group;
+  logic                        group_valid;
+  logic            [RingW-1:0] group_ring;
+  logic            [Rings-1:0] track_busy;
 
-  logic                    done_valid;
-  logic        [RingW-1:0] done_ring;
-  logic                    done_publish;
-  logic        [     31:0] done_value;
-  logic        [      1:0] done_response;
-  logic                    done_error;
+  logic                        done_valid;
+  logic            [RingW-1:0] done_ring;
+  logic                        done_publish;
+  logic            [     31:0] done_value;
+  logic            [      1:0] done_response;
+  logic                        done_error;
 
   assign done_error = done_response == RespSlvErr || done_response == RespDecErr;
 
@@ -128,8 +130,8 @@ module hfh_ring #(
     for (int r = 0; r < Rings; r++) begin
       ring_active[r] = ring_state_q[r] == RingOn && error_q[r] == 2'b00;
       ring_clear[r] = ring_state_q[r] == RingOff;
-      drained[r] = !track_busy[r] && !(pop_granted && pop_granted_ring == RingW'(r)) &&
-          !(ctx_valid && ctx_ring == RingW'(r)) && !(event_valid && event_ring == RingW'(r)) &&
+      drained[r] = !track_busy[r] && !pop_busy[r] && !(ctx_valid && ctx.ring == RingW'(r)) &&
+          !(event_valid && event_group.ring == RingW'(r)) &&
           !(group_valid && group_ring == RingW'(r));
     end
   end
@@ -172,82 +174,54 @@ module hfh_ring #(
     end
   end
 
-  // grants, pops and request records
-  logic                  ctx_marker;
-  logic                  ctx_request;
-  logic                  ctx_sop;
-  logic                  ctx_eop;
-  logic      [      3:0] ctx_words;
-  logic      [     31:0] ctx_position;
-  logic      [      1:0] ctx_slot;
-  logic                  ctx_cross;
-  logic      [     31:0] ctx_jump;
-  logic      [     16:0] ctx_bytes;
-  hfh_flit_t             ctx_flit;
-  logic      [Rings-1:0] space_ok;
-  logic                  release_valid;
-  logic      [RingW-1:0] release_ring;
+  // record starts, pops and request records
+  logic [Rings-1:0] space_ok;
+  logic [Rings-1:0] ring_room;
+  logic             release_valid;
+  logic [RingW-1:0] release_ring;
 
   hfh_ring_pop #(
       .CFG(CFG)
   ) u_pop (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .size_log2_i       (size_log2),
-      .read_pointer_i    (read_pointer_i),
-      .ring_active_i     (ring_active),
-      .ring_clear_i      (ring_clear),
-      .quiesce_i         (quiesce_i),
-      .grant_valid_i     (grant_valid_i),
-      .grant_ring_i      (grant_ring_i),
-      .grant_urgent_i    (grant_urgent_i),
-      .grant_budget_i    (grant_budget_i),
-      .grant_ready_o     (grant_ready_o),
-      .served_valid_o    (served_valid_o),
-      .served_ring_o     (served_ring_o),
-      .served_bytes_o    (served_bytes_o),
-      .served_urgent_o   (served_urgent_o),
-      .queue_items_i     (queue_items_i),
-      .queue_head_bytes_i(queue_head_bytes_i),
-      .request_valid_i   (request_valid_i),
-      .request_flit_i    (request_flit_i),
-      .request_ready_o   (request_ready_o),
-      .request_pending_o (request_pending_o),
-      .pop_valid_o       (pop_valid_o),
-      .pop_ring_o        (pop_ring_o),
-      .pop_lane_o        (pop_lane_o),
-      .space_ok_o        (space_ok),
-      .release_valid_i   (release_valid),
-      .release_ring_i    (release_ring),
-      .granted_o         (pop_granted),
-      .granted_ring_o    (pop_granted_ring),
-      .ctx_valid_o       (ctx_valid),
-      .ctx_marker_o      (ctx_marker),
-      .ctx_request_o     (ctx_request),
-      .ctx_ring_o        (ctx_ring),
-      .ctx_sop_o         (ctx_sop),
-      .ctx_eop_o         (ctx_eop),
-      .ctx_words_o       (ctx_words),
-      .ctx_position_o    (ctx_position),
-      .ctx_slot_o        (ctx_slot),
-      .ctx_cross_o       (ctx_cross),
-      .ctx_jump_o        (ctx_jump),
-      .ctx_bytes_o       (ctx_bytes),
-      .ctx_flit_o        (ctx_flit)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .size_log2_i         (size_log2),
+      .read_pointer_i      (read_pointer_i),
+      .ring_active_i       (ring_active),
+      .ring_clear_i        (ring_clear),
+      .quiesce_i           (quiesce_i),
+      .pop_valid_i         (pop_valid_i),
+      .pop_ring_i          (pop_ring_i),
+      .pop_sop_i           (pop_sop_i),
+      .pop_bytes_i         (pop_bytes_i),
+      .pop_flit_valid_i    (pop_flit_valid_i),
+      .pop_flit_i          (pop_flit_i),
+      .queue_items_i       (queue_items_i),
+      .queue_head_bytes_i  (queue_head_bytes_i),
+      .request_valid_i     (request_valid_i),
+      .request_flit_i      (request_flit_i),
+      .request_ready_o     (request_ready_o),
+      .request_pending_o   (request_pending_o),
+      .request_bytes_o     (request_bytes_o),
+      .request_next_valid_o(request_next_valid_o),
+      .request_next_bytes_o(request_next_bytes_o),
+      .space_ok_o          (space_ok),
+      .hold_o              (hold_o),
+      .room_o              (ring_room),
+      .space_return_o      (space_return_o),
+      .busy_o              (pop_busy),
+      .release_valid_i     (release_valid),
+      .release_ring_i      (release_ring),
+      .ctx_valid_o         (ctx_valid),
+      .ctx_o               (ctx),
+      .ctx_flit_o          (ctx_flit)
   );
 
   // record formatting
-  logic             event_marker;
-  logic             event_eop;
-  logic [     31:0] event_position;
-  logic [     31:0] event_end;
-  logic [      1:0] event_slot;
-  logic             event_cross;
-  logic [     31:0] event_jump;
   logic [      4:0] group_word;
   logic [      1:0] group_slot;
   logic [      3:0] group_words;
-  logic [     63:0] group_data     [GroupWords];
+  logic [     63:0] group_data    [GroupWords];
   logic             record_valid;
   logic [RingW-1:0] record_ring;
   logic [     31:0] record_end;
@@ -257,43 +231,24 @@ module hfh_ring #(
   hfh_ring_format #(
       .CFG(CFG)
   ) u_format (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .ctx_valid_i     (ctx_valid),
-      .ctx_marker_i    (ctx_marker),
-      .ctx_request_i   (ctx_request),
-      .ctx_ring_i      (ctx_ring),
-      .ctx_sop_i       (ctx_sop),
-      .ctx_eop_i       (ctx_eop),
-      .ctx_words_i     (ctx_words),
-      .ctx_position_i  (ctx_position),
-      .ctx_slot_i      (ctx_slot),
-      .ctx_cross_i     (ctx_cross),
-      .ctx_jump_i      (ctx_jump),
-      .ctx_bytes_i     (ctx_bytes),
-      .ctx_flit_i      (ctx_flit),
-      .pop_flit_valid_i(pop_flit_valid_i),
-      .pop_flit_i      (pop_flit_i),
-      .event_valid_o   (event_valid),
-      .event_marker_o  (event_marker),
-      .event_eop_o     (event_eop),
-      .event_ring_o    (event_ring),
-      .event_position_o(event_position),
-      .event_end_o     (event_end),
-      .event_slot_o    (event_slot),
-      .event_cross_o   (event_cross),
-      .event_jump_o    (event_jump),
-      .group_valid_o   (group_valid),
-      .group_ring_o    (group_ring),
-      .group_word_o    (group_word),
-      .group_slot_o    (group_slot),
-      .group_words_o   (group_words),
-      .group_data_o    (group_data),
-      .record_valid_o  (record_valid),
-      .record_ring_o   (record_ring),
-      .record_end_o    (record_end),
-      .record_urgent_o (record_urgent),
-      .record_bytes_o  (record_size)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctx_valid_i    (ctx_valid),
+      .ctx_i          (ctx),
+      .flit_i         (ctx_flit),
+      .event_valid_o  (event_valid),
+      .event_o        (event_group),
+      .group_valid_o  (group_valid),
+      .group_ring_o   (group_ring),
+      .group_word_o   (group_word),
+      .group_slot_o   (group_slot),
+      .group_words_o  (group_words),
+      .group_data_o   (group_data),
+      .record_valid_o (record_valid),
+      .record_ring_o  (record_ring),
+      .record_end_o   (record_end),
+      .record_urgent_o(record_urgent),
+      .record_bytes_o (record_size)
   );
 
   // staging blocks
@@ -331,6 +286,7 @@ module hfh_ring #(
   logic [     31:0] post_position;
   logic             post_issue;
   logic [Rings-1:0] irq;
+  logic [Rings-1:0] irq_status;
   logic [Rings-1:0] publish;
   logic [     31:0] published_pointer[Rings];
 
@@ -368,6 +324,7 @@ module hfh_ring #(
       .post_pointer_o     (post_pointer),
       .post_position_o    (post_position),
       .irq_o              (irq),
+      .irq_status_o       (irq_status),
       .publish_o          (publish),
       .published_pointer_o(published_pointer)
   );
@@ -375,6 +332,15 @@ module hfh_ring #(
   // burst issue
   logic        [CountW-1:0] bursts;
   logic        [CountW-1:0] beats;
+  logic        [CountW-1:0] bursts_issued;
+  logic        [CountW-1:0] beats_issued;
+  logic        [CountW-1:0] burst_limit_q;
+  logic        [CountW-1:0] beat_limit_q;
+  logic                     alloc_valid_q;
+  logic        [ RingW-1:0] alloc_ring_q;
+  logic                     alloc_publish_q;
+  logic        [       2:0] alloc_beats_q;
+  logic        [      31:0] alloc_value_q;
   logic                     wq_room;
   logic                     aw_valid;
   hfh_axi_aw_t              aw;
@@ -394,60 +360,55 @@ module hfh_ring #(
   logic                     push_frees;
   logic                     push_publish;
   logic        [      63:0] push_data;
-  logic        [      31:0] write_pointer [Rings];
+  logic        [      31:0] write_pointer   [Rings];
 
   hfh_ring_burst #(
       .CFG(CFG)
   ) u_burst (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .mode_i          (mode),
-      .base_i          (base),
-      .size_log2_i     (size_log2),
-      .combine_timer_i (combine_timer),
-      .ring_active_i   (ring_active),
-      .ring_clear_i    (ring_clear),
-      .flush_i         (flush),
-      .tick_i          (tick_i),
-      .quiesce_i       (quiesce_i),
-      .event_valid_i   (event_valid),
-      .event_marker_i  (event_marker),
-      .event_eop_i     (event_eop),
-      .event_ring_i    (event_ring),
-      .event_position_i(event_position),
-      .event_end_i     (event_end),
-      .event_slot_i    (event_slot),
-      .event_cross_i   (event_cross),
-      .event_jump_i    (event_jump),
-      .post_valid_i    (post_valid),
-      .post_ring_i     (post_ring),
-      .post_address_i  (post_address),
-      .post_data_i     (post_data),
-      .post_pointer_i  (post_pointer),
-      .post_issue_o    (post_issue),
-      .bursts_i        (bursts),
-      .beats_i         (beats),
-      .wq_room_i       (wq_room),
-      .aw_ready_i      (m_axi_i.aw_ready),
-      .aw_valid_o      (aw_valid),
-      .aw_o            (aw),
-      .issue_valid_o   (issue_valid),
-      .issue_ring_o    (issue_ring),
-      .issue_publish_o (issue_publish),
-      .issue_beats_o   (issue_beats),
-      .issue_value_o   (issue_value),
-      .issue_start_o   (issue_start),
-      .push_valid_o    (push_valid),
-      .push_ring_o     (push_ring),
-      .push_slot_o     (push_slot),
-      .push_beat_o     (push_beat),
-      .push_beats_o    (push_beats),
-      .push_first_o    (push_first),
-      .push_last_o     (push_last),
-      .push_frees_o    (push_frees),
-      .push_publish_o  (push_publish),
-      .push_data_o     (push_data),
-      .write_pointer_o (write_pointer)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mode_i         (mode),
+      .base_i         (base),
+      .size_log2_i    (size_log2),
+      .combine_timer_i(combine_timer),
+      .ring_active_i  (ring_active),
+      .ring_clear_i   (ring_clear),
+      .flush_i        (flush),
+      .tick_i         (tick_i),
+      .quiesce_i      (quiesce_i),
+      .event_valid_i  (event_valid),
+      .event_i        (event_group),
+      .post_valid_i   (post_valid),
+      .post_ring_i    (post_ring),
+      .post_address_i (post_address),
+      .post_data_i    (post_data),
+      .post_pointer_i (post_pointer),
+      .post_issue_o   (post_issue),
+      .bursts_i       (bursts_issued),
+      .beats_i        (beats_issued),
+      .burst_limit_i  (burst_limit_q),
+      .beat_limit_i   (beat_limit_q),
+      .wq_room_i      (wq_room),
+      .aw_ready_i     (m_axi_i.aw_ready),
+      .aw_valid_o     (aw_valid),
+      .aw_o           (aw),
+      .issue_valid_o  (issue_valid),
+      .issue_ring_o   (issue_ring),
+      .issue_publish_o(issue_publish),
+      .issue_beats_o  (issue_beats),
+      .issue_value_o  (issue_value),
+      .issue_start_o  (issue_start),
+      .push_valid_o   (push_valid),
+      .push_ring_o    (push_ring),
+      .push_slot_o    (push_slot),
+      .push_beat_o    (push_beat),
+      .push_beats_o   (push_beats),
+      .push_first_o   (push_first),
+      .push_last_o    (push_last),
+      .push_frees_o   (push_frees),
+      .push_publish_o (push_publish),
+      .push_data_o    (push_data),
+      .write_pointer_o(write_pointer)
   );
 
   // write data
@@ -492,11 +453,11 @@ module hfh_ring #(
   ) u_track (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .alloc_valid_i  (issue_valid),
-      .alloc_ring_i   (issue_ring),
-      .alloc_publish_i(issue_publish),
-      .alloc_beats_i  (issue_beats),
-      .alloc_value_i  (issue_value),
+      .alloc_valid_i  (alloc_valid_q),
+      .alloc_ring_i   (alloc_ring_q),
+      .alloc_publish_i(alloc_publish_q),
+      .alloc_beats_i  (alloc_beats_q),
+      .alloc_value_i  (alloc_value_q),
       .b_valid_i      (m_axi_i.b_valid),
       .b_i            (m_axi_i.b),
       .b_ready_o      (b_ready),
@@ -509,6 +470,50 @@ module hfh_ring #(
       .done_value_o   (done_value),
       .done_response_o(done_response)
   );
+
+  // the tracker takes an issued burst one cycle later, when a slot freed by a response in the
+  // issue cycle has been returned to its free list
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q   <= 1'b0;
+      alloc_ring_q    <= '0;
+      alloc_publish_q <= 1'b0;
+      alloc_beats_q   <= '0;
+      alloc_value_q   <= '0;
+    end else begin
+      alloc_valid_q <= issue_valid;
+      if (issue_valid) begin
+        alloc_ring_q    <= issue_ring;
+        alloc_publish_q <= issue_publish;
+        alloc_beats_q   <= issue_beats;
+        alloc_value_q   <= issue_value;
+      end
+    end
+  end
+
+  assign bursts_issued = bursts + CountW'(alloc_valid_q);
+  assign beats_issued  = beats + (alloc_valid_q ? CountW'(alloc_beats_q) : '0);
+
+  // outstanding limits, the full limit when a field is 0 or above it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_limit_q <= CountW'(BurstLimit);
+      beat_limit_q  <= CountW'(BeatLimit);
+    end else begin
+      if (ring_cfg_i[RequestIndex].write_bursts == '0 ||
+          32'(ring_cfg_i[RequestIndex].write_bursts) > BurstLimit) begin
+        burst_limit_q <= CountW'(BurstLimit);
+      end else begin
+        burst_limit_q <= CountW'(ring_cfg_i[RequestIndex].write_bursts);
+      end
+      if (ring_cfg_i[RequestIndex].write_beats < 10'd4 ||
+          32'(ring_cfg_i[RequestIndex].write_beats) > BeatLimit) begin
+        beat_limit_q <= CountW'(BeatLimit);
+      end else begin
+        beat_limit_q <= CountW'(32'(ring_cfg_i[RequestIndex].write_beats));
+      end
+    end
+  end
 
   // ports
   always_comb begin
@@ -532,6 +537,10 @@ module hfh_ring #(
     record_bytes_o = record_valid ? record_size : '0;
     for (int r = 0; r < Rings; r++) begin
       irq_o[r]               = irq[r] && error_q[r] == 2'b00;
+      irq_status_o[r]        = irq_status[r];
+      ring_room_o[r]         = ring_room[r];
+      ring_active_o[r]       = ring_active[r];
+      ring_clear_o[r]        = ring_clear[r];
       space_ok_o[r]          = space_ok[r];
       active_o[r]            = ring_state_q[r] != RingOff;
       write_pointer_o[r]     = write_pointer[r];

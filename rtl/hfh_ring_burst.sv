@@ -1,7 +1,7 @@
 module hfh_ring_burst #(
     parameter  hfh_pkg::hfh_cfg_t CFG    = hfh_pkg::HFH_CFG,
     localparam int unsigned       Rings  = CFG.num_rings + 1,
-    localparam int unsigned       CountW = $clog2(CFG.write_slots + 1)
+    localparam int unsigned       CountW = $clog2(2 * CFG.write_slots + 1)
 ) (
     input logic clk_i,
     // assertions are disabled in reset, which Verilator counts as a synchronous use
@@ -19,15 +19,8 @@ module hfh_ring_burst #(
     input logic                                         tick_i,
     input logic                                         quiesce_i,
 
-    input logic                      event_valid_i,
-    input logic                      event_marker_i,
-    input logic                      event_eop_i,
-    input logic [hfh_pkg::RingW-1:0] event_ring_i,
-    input logic [              31:0] event_position_i,
-    input logic [              31:0] event_end_i,
-    input logic [               1:0] event_slot_i,
-    input logic                      event_cross_i,
-    input logic [              31:0] event_jump_i,
+    input logic                          event_valid_i,
+    input hfh_ring_pkg::hfh_ring_event_t event_i,
 
     input  logic                      post_valid_i,
     input  logic [hfh_pkg::RingW-1:0] post_ring_i,
@@ -38,6 +31,8 @@ module hfh_ring_burst #(
 
     input logic [CountW-1:0] bursts_i,
     input logic [CountW-1:0] beats_i,
+    input logic [CountW-1:0] burst_limit_i,
+    input logic [CountW-1:0] beat_limit_i,
     input logic              wq_room_i,
 
     input  logic                 aw_ready_i,
@@ -67,11 +62,7 @@ module hfh_ring_burst #(
 
   import hfh_pkg::*;
 
-  localparam int unsigned Slots = CFG.write_slots;
-  localparam int unsigned BeatLimit = CFG.max_bursts * 4;
   localparam int unsigned RequestIndex = CFG.num_rings;
-  // below this many free slots or beats only bursts that reach their block end are issued
-  localparam int unsigned Reserve = Slots / 8;
 
   localparam logic [3:0] CacheNonBufferable = 4'b0010;
   localparam logic [2:0] ProtData = 3'b010;
@@ -147,7 +138,7 @@ module hfh_ring_burst #(
       beats_less[r] = last_word[r][4:3] - issued_q[r][7:6];
 
       eligible[r] = ready[r] && ring_active_i[r] && (full[r] || relaxed_q) &&
-          32'(beats_i) + 32'(beats_less[r]) + 32'd1 <= BeatLimit;
+          {1'b0, beats_i} + (CountW + 1)'(beats_less[r]) + (CountW + 1)'(1) <= {1'b0, beat_limit_i};
     end
   end
 
@@ -175,8 +166,8 @@ module hfh_ring_burst #(
   logic [RingW-1:0] pick;
 
   assign aw_free = !aw_valid_o || aw_ready_i;
-  assign room = aw_free && wq_room_i && !quiesce_i && 32'(bursts_i) < Slots &&
-      32'(beats_i) < BeatLimit;
+  assign room = aw_free && wq_room_i && !quiesce_i && bursts_i < burst_limit_i &&
+      beats_i < beat_limit_i;
   assign take_post = room && post_valid_i;
   assign take_data = room && !post_valid_i && (|eligible);
 
@@ -316,7 +307,7 @@ module hfh_ring_burst #(
   always_comb begin
     for (int r = 0; r < Rings; r++) begin
       issue_here[r] = take_data && pick == RingW'(r);
-      event_here[r] = event_valid_i && event_ring_i == RingW'(r);
+      event_here[r] = event_valid_i && event_i.ring == RingW'(r);
     end
   end
 
@@ -344,8 +335,11 @@ module hfh_ring_burst #(
         end
       end
     end else begin
-      relaxed_q <= 32'(bursts_i) + Reserve < Slots && 32'(beats_i) + Reserve + 4 <= BeatLimit;
-      ready_q   <= ready & ring_active_i;
+      // below an eighth of the slots or a sixteenth of the beats free, only bursts that reach
+      // their block end are issued
+      relaxed_q <= 32'(bursts_i) + 32'(burst_limit_i >> 5) < 32'(burst_limit_i) &&
+          32'(beats_i) + 32'(beat_limit_i >> 4) + 4 <= 32'(beat_limit_i);
+      ready_q <= ready & ring_active_i;
 
       for (int r = 0; r < Rings; r++) begin
         write_pointer_o[r] <= complete_q[r] & ring_mask[r];
@@ -381,21 +375,21 @@ module hfh_ring_burst #(
 
           // last record end in the block of each group's last word
           if (event_here[r]) begin
-            written_q[r] <= event_marker_i ? event_jump_i : event_end_i;
-            if (event_eop_i) begin
-              complete_q[r] <= event_end_i;
+            written_q[r] <= event_i.marker ? event_i.jump : event_i.end_position;
+            if (event_i.eop) begin
+              complete_q[r] <= event_i.end_position;
             end
             for (int s = 0; s < 4; s++) begin
-              if (2'(s) == (event_cross_i ? event_slot_i + 2'd1 : event_slot_i)) begin
-                block_record_q[r][s] <= event_eop_i ? event_end_i : complete_q[r];
+              if (2'(s) == (event_i.straddle ? event_i.slot + 2'd1 : event_i.slot)) begin
+                block_record_q[r][s] <= event_i.eop ? event_i.end_position : complete_q[r];
               end
             end
-            if (event_marker_i) begin
+            if (event_i.marker) begin
               jump_valid_q[r] <= 1'b1;
-              jump_from_q[r]  <= event_end_i;
-              jump_to_q[r]    <= event_jump_i;
-              jump_block_q[r] <= event_position_i[31:8];
-              jump_word_q[r]  <= event_position_i[7:3];
+              jump_from_q[r]  <= event_i.end_position;
+              jump_to_q[r]    <= event_i.jump;
+              jump_block_q[r] <= event_i.position[31:8];
+              jump_word_q[r]  <= event_i.position[7:3];
             end
           end
 
@@ -444,7 +438,7 @@ module hfh_ring_burst #(
 
   positions_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_valid_i |-> event_position_i[2:0] == 3'd0 && event_end_i[2:0] == 3'd0);
+      event_valid_i |-> event_i.position[2:0] == 3'd0 && event_i.end_position[2:0] == 3'd0);
 
   writeback_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,32 +8,12 @@ module hfh_ring_format #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic                                    ctx_valid_i,
-    input logic                                    ctx_marker_i,
-    input logic                                    ctx_request_i,
-    input logic               [hfh_pkg::RingW-1:0] ctx_ring_i,
-    input logic                                    ctx_sop_i,
-    input logic                                    ctx_eop_i,
-    input logic               [               3:0] ctx_words_i,
-    input logic               [              31:0] ctx_position_i,
-    input logic               [               1:0] ctx_slot_i,
-    input logic                                    ctx_cross_i,
-    input logic               [              31:0] ctx_jump_i,
-    input logic               [              16:0] ctx_bytes_i,
-    input hfh_pkg::hfh_flit_t                      ctx_flit_i,
+    input logic                        ctx_valid_i,
+    input hfh_ring_pkg::hfh_ring_ctx_t ctx_i,
+    input hfh_pkg::hfh_flit_t          flit_i,
 
-    input logic               pop_flit_valid_i,
-    input hfh_pkg::hfh_flit_t pop_flit_i,
-
-    output logic                      event_valid_o,
-    output logic                      event_marker_o,
-    output logic                      event_eop_o,
-    output logic [hfh_pkg::RingW-1:0] event_ring_o,
-    output logic [              31:0] event_position_o,
-    output logic [              31:0] event_end_o,
-    output logic [               1:0] event_slot_o,
-    output logic                      event_cross_o,
-    output logic [              31:0] event_jump_o,
+    output logic                          event_valid_o,
+    output hfh_ring_pkg::hfh_ring_event_t event_o,
 
     output logic                      group_valid_o,
     output logic [hfh_pkg::RingW-1:0] group_ring_o,
@@ -60,71 +40,15 @@ module hfh_ring_format #(
     endcase
   endfunction
 
-  // context meets its flit two cycles after the pop
-  logic                  align_valid_q;
-  logic                  align_marker_q;
-  logic                  align_request_q;
-  logic      [RingW-1:0] align_ring_q;
-  logic                  align_sop_q;
-  logic                  align_eop_q;
-  logic      [      3:0] align_words_q;
-  logic      [     31:0] align_position_q;
-  logic      [     31:0] align_end_q;
-  logic      [      1:0] align_slot_q;
-  logic                  align_cross_q;
-  logic      [     31:0] align_jump_q;
-  logic      [     16:0] align_bytes_q;
-  hfh_flit_t             align_flit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      align_valid_q    <= 1'b0;
-      align_marker_q   <= 1'b0;
-      align_request_q  <= 1'b0;
-      align_ring_q     <= '0;
-      align_sop_q      <= 1'b0;
-      align_eop_q      <= 1'b0;
-      align_words_q    <= '0;
-      align_position_q <= '0;
-      align_end_q      <= '0;
-      align_slot_q     <= '0;
-      align_cross_q    <= 1'b0;
-      align_jump_q     <= '0;
-      align_bytes_q    <= '0;
-    end else begin
-      align_valid_q <= ctx_valid_i;
-      if (ctx_valid_i) begin
-        align_marker_q   <= ctx_marker_i;
-        align_request_q  <= ctx_request_i;
-        align_ring_q     <= ctx_ring_i;
-        align_sop_q      <= ctx_sop_i;
-        align_eop_q      <= ctx_eop_i;
-        align_words_q    <= ctx_words_i;
-        align_position_q <= ctx_position_i;
-        align_end_q      <= ctx_position_i + {25'd0, ctx_words_i, 3'd0};
-        align_slot_q     <= ctx_slot_i;
-        align_cross_q    <= ctx_cross_i;
-        align_jump_q     <= ctx_jump_i;
-        align_bytes_q    <= ctx_bytes_i;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ctx_valid_i && ctx_request_i) begin
-      align_flit_q <= ctx_flit_i;
-    end
-  end
-
-  assign event_valid_o    = align_valid_q;
-  assign event_marker_o   = align_marker_q;
-  assign event_eop_o      = align_eop_q && !align_marker_q;
-  assign event_ring_o     = align_ring_q;
-  assign event_position_o = align_position_q;
-  assign event_end_o      = align_end_q;
-  assign event_slot_o     = align_slot_q;
-  assign event_cross_o    = align_cross_q;
-  assign event_jump_o     = align_jump_q;
+  assign event_valid_o        = ctx_valid_i;
+  assign event_o.marker       = ctx_i.marker;
+  assign event_o.eop          = ctx_i.eop && !ctx_i.marker;
+  assign event_o.ring         = ctx_i.ring;
+  assign event_o.position     = ctx_i.position;
+  assign event_o.end_position = ctx_i.end_position;
+  assign event_o.slot         = ctx_i.slot;
+  assign event_o.straddle     = ctx_i.straddle;
+  assign event_o.jump         = ctx_i.jump;
 
   // record words
   hfh_flit_t                          flit;
@@ -146,12 +70,12 @@ module hfh_ring_format #(
   logic                               urgent_q;
 
   always_comb begin
-    flit = align_request_q ? align_flit_q : pop_flit_i;
+    flit = flit_i;
 
     payload = payload_bytes(flit.item.kind, flit.item.length);
     data_kind = !(flit.item.kind inside {KIND_GAP, KIND_SNAP_BEGIN, KIND_HEARTBEAT, KIND_SNAP_END});
     // request records are always urgent
-    urgent = flit.urgent || align_request_q;
+    urgent = flit.urgent || ctx_i.request;
 
     header = '0;
     header.length = 16'(RecordHeaderBytes) + payload;
@@ -177,9 +101,9 @@ module hfh_ring_format #(
     marker.kind   = KIND_WRAP;
 
     // zero the bytes past the payload in the last beat
-    tail_bytes    = align_sop_q ? payload[5:0] : tail_bytes_q;
+    tail_bytes    = ctx_i.sop ? payload[5:0] : tail_bytes_q;
     keep_bytes    = '1;
-    if (align_eop_q && tail_bytes != 6'd0) begin
+    if (ctx_i.eop && tail_bytes != 6'd0) begin
       keep_bytes = ~({BeatBytes{1'b1}} << tail_bytes);
     end
     for (int b = 0; b < BeatBytes; b++) begin
@@ -188,19 +112,19 @@ module hfh_ring_format #(
     for (int w = 0; w < 8; w++) begin
       payload_word[w] = flit.data[64*w+:64] & keep_data[64*w+:64];
     end
-    if (align_sop_q && !data_kind) begin
+    if (ctx_i.sop && !data_kind) begin
       payload_word[0] = flit.item.position_last;
     end
 
-    if (align_marker_q) begin
+    if (ctx_i.marker) begin
       for (int i = 0; i < GroupWords; i++) begin
         words[i] = '0;
       end
       words[0] = marker;
     end else begin
-      words[0] = align_sop_q ? header : carry_q[0];
-      words[1] = align_sop_q ? flit.item.timestamp : carry_q[1];
-      words[2] = align_sop_q ? flit.item.position : carry_q[2];
+      words[0] = ctx_i.sop ? header : carry_q[0];
+      words[1] = ctx_i.sop ? flit.item.timestamp : carry_q[1];
+      words[2] = ctx_i.sop ? flit.item.position : carry_q[2];
       for (int w = 0; w < 8; w++) begin
         words[3+w] = payload_word[w];
       end
@@ -211,14 +135,14 @@ module hfh_ring_format #(
     if (!rst_ni) begin
       tail_bytes_q <= '0;
       urgent_q     <= 1'b0;
-    end else if (align_valid_q && !align_marker_q && align_sop_q) begin
+    end else if (ctx_valid_i && !ctx_i.marker && ctx_i.sop) begin
       tail_bytes_q <= payload[5:0];
       urgent_q     <= urgent;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (align_valid_q && !align_marker_q) begin
+    if (ctx_valid_i && !ctx_i.marker) begin
       for (int w = 0; w < 3; w++) begin
         carry_q[w] <= payload_word[5+w];
       end
@@ -239,54 +163,45 @@ module hfh_ring_format #(
       record_urgent_o <= 1'b0;
       record_bytes_o  <= '0;
     end else begin
-      group_valid_o  <= align_valid_q;
-      record_valid_o <= align_valid_q && align_eop_q && !align_marker_q;
-      if (align_valid_q) begin
-        group_ring_o    <= align_ring_q;
-        group_word_o    <= align_position_q[7:3];
-        group_slot_o    <= align_slot_q;
-        group_words_o   <= align_words_q;
-        record_ring_o   <= align_ring_q;
-        record_end_o    <= align_end_q;
-        record_urgent_o <= align_sop_q ? urgent : urgent_q;
-        record_bytes_o  <= align_bytes_q;
+      group_valid_o  <= ctx_valid_i;
+      record_valid_o <= ctx_valid_i && ctx_i.eop && !ctx_i.marker;
+      if (ctx_valid_i) begin
+        group_ring_o    <= ctx_i.ring;
+        group_word_o    <= ctx_i.position[7:3];
+        group_slot_o    <= ctx_i.slot;
+        group_words_o   <= ctx_i.words;
+        record_ring_o   <= ctx_i.ring;
+        record_end_o    <= ctx_i.end_position;
+        record_urgent_o <= ctx_i.sop ? urgent : urgent_q;
+        record_bytes_o  <= ctx_i.bytes;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (align_valid_q) begin
+    if (ctx_valid_i) begin
       group_data_o <= words;
     end
   end
 
 `ifndef SYNTHESIS
-  logic queue_flit_due;
-  assign queue_flit_due = align_valid_q && !align_marker_q && !align_request_q;
-
-  flit_arrives_when_due_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_flit_due |-> pop_flit_valid_i);
-
-  flit_only_when_due_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_flit_valid_i |-> queue_flit_due);
-
   flit_framing_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      align_valid_q && !align_marker_q |-> flit.sop == align_sop_q && flit.eop == align_eop_q);
+      ctx_valid_i && !ctx_i.marker |-> flit.sop == ctx_i.sop && flit.eop == ctx_i.eop);
 
   record_bytes_match_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      align_valid_q && !align_marker_q && align_sop_q |-> record_bytes(
+      ctx_valid_i && !ctx_i.marker && ctx_i.sop |-> record_bytes(
       payload
-  ) == align_bytes_q);
+  ) == ctx_i.bytes);
 
   group_words_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctx_valid_i |-> ctx_words_i != 4'd0 && 32'(ctx_words_i) <= GroupWords);
+      ctx_valid_i |-> ctx_i.words != 4'd0 && 32'(ctx_i.words) <= GroupWords);
 
   ring_index_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctx_valid_i |-> 32'(ctx_ring_i) <= CFG.num_rings);
+      ctx_valid_i |-> 32'(ctx_i.ring) <= CFG.num_rings);
 `endif
 
 endmodule

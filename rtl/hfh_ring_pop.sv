@@ -15,66 +15,51 @@ module hfh_ring_pop #(
     input logic [Rings-1:0] ring_clear_i,
     input logic             quiesce_i,
 
-    input  logic                      grant_valid_i,
-    input  logic [hfh_pkg::RingW-1:0] grant_ring_i,
-    input  logic                      grant_urgent_i,
-    input  logic [              16:0] grant_budget_i,
-    output logic                      grant_ready_o,
+    input logic                      pop_valid_i,
+    input logic [hfh_pkg::RingW-1:0] pop_ring_i,
+    input logic                      pop_sop_i,
+    input logic [              16:0] pop_bytes_i,
 
-    output logic                      served_valid_o,
-    output logic [hfh_pkg::RingW-1:0] served_ring_o,
-    output logic [              16:0] served_bytes_o,
-    output logic                      served_urgent_o,
+    input logic               pop_flit_valid_i,
+    input hfh_pkg::hfh_flit_t pop_flit_i,
 
     input logic [ 7:0] queue_items_i     [CFG.num_rings][Lanes],
     input logic [16:0] queue_head_bytes_i[CFG.num_rings][Lanes],
 
-    input  logic               request_valid_i,
-    input  hfh_pkg::hfh_flit_t request_flit_i,
-    output logic               request_ready_o,
-    output logic               request_pending_o,
-
-    output logic                      pop_valid_o,
-    output logic [hfh_pkg::RingW-1:0] pop_ring_o,
-    output logic                      pop_lane_o,
+    input  logic                      request_valid_i,
+    input  hfh_pkg::hfh_flit_t        request_flit_i,
+    output logic                      request_ready_o,
+    output logic                      request_pending_o,
+    output logic               [16:0] request_bytes_o,
+    output logic                      request_next_valid_o,
+    output logic               [16:0] request_next_bytes_o,
 
     output logic [Rings-1:0] space_ok_o,
+    output logic             hold_o,
+    output logic [Rings-1:0] room_o,
+    output logic [     31:0] space_return_o[Rings],
+    output logic [Rings-1:0] busy_o,
 
     input logic                      release_valid_i,
     input logic [hfh_pkg::RingW-1:0] release_ring_i,
 
-    output logic                      granted_o,
-    output logic [hfh_pkg::RingW-1:0] granted_ring_o,
-
-    output logic                                    ctx_valid_o,
-    output logic                                    ctx_marker_o,
-    output logic                                    ctx_request_o,
-    output logic               [hfh_pkg::RingW-1:0] ctx_ring_o,
-    output logic                                    ctx_sop_o,
-    output logic                                    ctx_eop_o,
-    output logic               [               3:0] ctx_words_o,
-    output logic               [              31:0] ctx_position_o,
-    output logic               [               1:0] ctx_slot_o,
-    output logic                                    ctx_cross_o,
-    output logic               [              31:0] ctx_jump_o,
-    output logic               [              16:0] ctx_bytes_o,
-    output hfh_pkg::hfh_flit_t                      ctx_flit_o
+    output logic                        ctx_valid_o,
+    output hfh_ring_pkg::hfh_ring_ctx_t ctx_o,
+    output hfh_pkg::hfh_flit_t          ctx_flit_o
 );
 
   import hfh_pkg::*;
+  import hfh_ring_pkg::*;
 
   localparam int unsigned RequestIndex = CFG.num_rings;
   localparam int unsigned LiveBlocks = 4;
-  // the background free space trails an alloc position by two register stages
-  localparam int unsigned Settle = 2;
-
-  typedef enum logic [2:0] {
-    PopIdle,
-    PopSettle,
-    PopRun,
-    PopFlits,
-    PopDone
-  } pop_state_e;
+  // pops issued before hold_o takes effect bring up to three more record starts or flits
+  localparam int unsigned Depth = 4;
+  localparam int unsigned FlitDepth = Depth + 1;
+  localparam int unsigned TagPointerW = $clog2(Depth);
+  localparam int unsigned FlitPointerW = $clog2(FlitDepth);
+  localparam int unsigned CountW = $clog2(FlitDepth + 1);
+  localparam logic [CountW-1:0] HoldLevel = 1;
 
   function automatic logic [15:0] payload_bytes(input hfh_kind_e kind, input logic [15:0] length);
     case (kind)
@@ -89,12 +74,29 @@ module hfh_ring_pop #(
     crosses = (6'(word) + 6'(words)) > 6'd32;
   endfunction
 
+  function automatic logic [TagPointerW-1:0] advance_tag(input logic [TagPointerW-1:0] pointer);
+    advance_tag = (32'(pointer) == Depth - 1) ? '0 : pointer + TagPointerW'(1);
+  endfunction
+
+  function automatic logic [FlitPointerW-1:0] advance_flit(input logic [FlitPointerW-1:0] pointer);
+    advance_flit = (32'(pointer) == FlitDepth - 1) ? '0 : pointer + FlitPointerW'(1);
+  endfunction
+
+  typedef struct packed {
+    logic [RingW-1:0] ring;
+    logic             request;
+    logic             sop;
+    logic [16:0]      bytes;
+  } entry_t;
+
   // ring geometry
   logic [31:0] ring_size[Rings];
+  logic [31:0] ring_mask[Rings];
 
   always_comb begin
     for (int r = 0; r < Rings; r++) begin
       ring_size[r] = 32'd1 << size_log2_i[r];
+      ring_mask[r] = ring_size[r] - 32'd1;
     end
   end
 
@@ -109,33 +111,30 @@ module hfh_ring_pop #(
   end
 
   // request record input
-  hfh_flit_t              request_flit_q     [2];
-  logic       [     16:0] request_bytes_q    [2];
-  logic                   request_read_q;
-  logic                   request_write_q;
-  logic       [      1:0] request_count_q;
-  logic                   request_push;
-  logic                   request_take;
-  logic                   request_drop;
-  hfh_flit_t              request_head;
-  logic       [     16:0] request_head_bytes;
-  logic                   request_head_valid;
-
-  pop_state_e             state_q;
-  pop_state_e             state_d;
-  logic       [RingW-1:0] ring_q;
-  logic       [RingW-1:0] ring_d;
+  hfh_flit_t        request_flit_q     [2];
+  logic      [16:0] request_bytes_q    [2];
+  logic             request_read_q;
+  logic             request_write_q;
+  logic      [ 1:0] request_count_q;
+  logic             request_push;
+  logic             request_take;
+  logic             request_drop;
+  hfh_flit_t        request_head;
+  logic             request_head_valid;
 
   assign request_ready_o = running_q && request_count_q != 2'd2;
   assign request_push = request_valid_i && request_ready_o;
   assign request_head = request_flit_q[request_read_q];
-  assign request_head_bytes = request_bytes_q[request_read_q];
   assign request_head_valid = request_count_q != 2'd0;
   assign request_pending_o = request_head_valid && request_head.sop;
+  assign request_bytes_o = request_bytes_q[request_read_q];
+  assign request_next_valid_o = request_count_q == 2'd2 && request_flit_q[!request_read_q].sop;
+  assign request_next_bytes_o = request_bytes_q[!request_read_q];
+  assign request_take = pop_valid_i && pop_ring_i == RingW'(RequestRing);
 
-  // a disabled request ring or a cut item leaves flits that no grant will take
-  assign request_drop = request_head_valid && (!ring_active_i[RequestIndex] ||
-      (!request_head.sop && !(state_q == PopFlits && ring_q == RingW'(RequestIndex))));
+  // a disabled request ring or a flit without its start leaves flits no pop will take
+  assign request_drop = request_head_valid && !request_take &&
+      (!ring_active_i[RequestIndex] || !request_head.sop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,18 +161,366 @@ module hfh_ring_pop #(
     end
   end
 
-  // per-ring allocation state
-  logic        [     31:0] alloc_position_q  [Rings];
-  logic        [      1:0] alloc_slot_q      [Rings];
-  logic        [      2:0] live_q            [Rings];
-  logic        [Rings-1:0] alloc_locked_q;
-  logic        [Rings-1:0] alloc_lock_lane_q;
+  // pop tags, one cycle after the pop
+  logic   tag_valid_q;
+  entry_t tag_q;
 
-  // background free space of every ring
-  logic        [     31:0] space_tail        [Rings];
-  logic        [     31:0] space_lap         [Rings];
-  logic signed [     32:0] space_free        [Rings];
-  logic signed [     32:0] space_wrap_free   [Rings];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_valid_q <= 1'b0;
+      tag_q       <= '0;
+    end else begin
+      tag_valid_q   <= pop_valid_i;
+      tag_q.ring    <= (pop_ring_i == RingW'(RequestRing)) ? RingW'(RequestIndex) : pop_ring_i;
+      tag_q.request <= pop_ring_i == RingW'(RequestRing);
+      tag_q.sop     <= pop_sop_i;
+      tag_q.bytes   <= pop_bytes_i;
+    end
+  end
+
+  // tags wait here while the action stage stalls, passed through while empty
+  entry_t                   tag_fifo_q  [Depth];
+  logic   [TagPointerW-1:0] tag_read_q;
+  logic   [TagPointerW-1:0] tag_write_q;
+  logic   [     CountW-1:0] tag_count_q;
+  logic                     head_valid;
+  entry_t                   head;
+  logic                     take;
+  logic                     tag_push;
+
+  assign head_valid = tag_valid_q || tag_count_q != '0;
+  assign head = (tag_count_q != '0) ? tag_fifo_q[tag_read_q] : tag_q;
+  assign tag_push = tag_valid_q && !(tag_count_q == '0 && take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_read_q  <= '0;
+      tag_write_q <= '0;
+      tag_count_q <= '0;
+    end else begin
+      if (tag_push) begin
+        tag_write_q <= advance_tag(tag_write_q);
+      end
+      if (take && tag_count_q != '0) begin
+        tag_read_q <= advance_tag(tag_read_q);
+      end
+      tag_count_q <= tag_count_q + CountW'(tag_push) - CountW'(take && tag_count_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_push) begin
+      tag_fifo_q[tag_write_q] <= tag_q;
+    end
+  end
+
+  assign hold_o = tag_count_q >= HoldLevel || quiesce_i;
+
+  // flits two cycles after their pop, request flits delayed to match
+  hfh_flit_t                    request_late_q      [        2];
+  logic                         request_late_valid_q[        2];
+  logic                         flit_valid;
+  hfh_flit_t                    flit_incoming;
+  hfh_flit_t                    flit_fifo_q         [FlitDepth];
+  logic      [FlitPointerW-1:0] flit_read_q;
+  logic      [FlitPointerW-1:0] flit_write_q;
+  logic      [      CountW-1:0] flit_count_q;
+  logic                         flit_take;
+  logic                         flit_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_late_valid_q[0] <= 1'b0;
+      request_late_valid_q[1] <= 1'b0;
+    end else begin
+      request_late_valid_q[0] <= request_take;
+      request_late_valid_q[1] <= request_late_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (request_take) begin
+      request_late_q[0] <= request_head;
+    end
+    request_late_q[1] <= request_late_q[0];
+  end
+
+  assign flit_valid = pop_flit_valid_i || request_late_valid_q[1];
+  assign flit_incoming = request_late_valid_q[1] ? request_late_q[1] : pop_flit_i;
+  assign ctx_flit_o = (flit_count_q != '0) ? flit_fifo_q[flit_read_q] : flit_incoming;
+  assign flit_take = ctx_valid_o && !ctx_o.marker;
+  assign flit_push = flit_valid && !(flit_count_q == '0 && flit_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit_read_q  <= '0;
+      flit_write_q <= '0;
+      flit_count_q <= '0;
+    end else begin
+      if (flit_push) begin
+        flit_write_q <= advance_flit(flit_write_q);
+      end
+      if (flit_take && flit_count_q != '0) begin
+        flit_read_q <= advance_flit(flit_read_q);
+      end
+      flit_count_q <= flit_count_q + CountW'(flit_push) - CountW'(flit_take && flit_count_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flit_push) begin
+      flit_fifo_q[flit_write_q] <= flit_incoming;
+    end
+  end
+
+  // per-ring allocation table, read and written by the record in the action stage
+  logic [31:0] position_q      [Rings];
+  logic [ 1:0] slot_q          [Rings];
+  logic [ 2:0] live_q          [Rings];
+
+  // record in progress
+  logic [31:0] flit_position_q;
+  logic [10:0] flits_left_q;
+  logic [ 3:0] last_words_q;
+  logic [16:0] item_bytes_q;
+  logic [31:0] skip_q;
+
+  // view of the head ring
+  logic        ring_on;
+  logic [31:0] position_now;
+  logic [31:0] size_now;
+  logic [31:0] mask_now;
+  logic [ 1:0] slot_now;
+  logic [ 2:0] live_now;
+
+  always_comb begin
+    ring_on      = 1'b0;
+    position_now = '0;
+    size_now     = '0;
+    mask_now     = '0;
+    slot_now     = '0;
+    live_now     = '0;
+    for (int r = 0; r < Rings; r++) begin
+      if (head.ring == RingW'(r)) begin
+        ring_on      = ring_active_i[r];
+        position_now = position_q[r];
+        size_now     = ring_size[r];
+        mask_now     = ring_mask[r];
+        slot_now     = slot_q[r];
+        live_now     = live_q[r];
+      end
+    end
+  end
+
+  // words and flits of the head record
+  logic [10:0] flits_after;
+  logic [ 3:0] last_words;
+  logic [ 3:0] first_words;
+  logic [31:0] tail;
+  logic [31:0] lap;
+  logic        wrap;
+
+  always_comb begin
+    logic [13:0] payload_words;
+    logic [13:0] payload_less;
+    payload_words = head.bytes[16:3] - 14'd3;
+    payload_less  = payload_words - 14'd1;
+    if (payload_words == '0) begin
+      flits_after = '0;
+      last_words  = 4'd3;
+    end else begin
+      flits_after = payload_less[13:3];
+      last_words  = 4'd4 + 4'(payload_less[2:0]);
+    end
+    first_words = (flits_after == '0) ? last_words : 4'd8;
+    tail        = size_now - (position_now & mask_now);
+    lap         = position_now + tail;
+    wrap        = {15'd0, head.bytes} > tail;
+  end
+
+  // action of this cycle
+  logic        action;
+  logic        action_marker;
+  logic        action_eop;
+  logic [ 3:0] action_words;
+  logic [31:0] action_position;
+  logic        action_enter;
+  logic        action_cross;
+  logic [ 1:0] action_slot;
+  logic [ 1:0] slot_next;
+  logic [31:0] position_next;
+  logic        window;
+  logic        discard;
+
+  always_comb begin
+    action          = 1'b0;
+    action_marker   = 1'b0;
+    action_eop      = 1'b0;
+    action_words    = '0;
+    action_position = position_now;
+    action_enter    = 1'b0;
+    action_cross    = 1'b0;
+    position_next   = position_now;
+    take            = 1'b0;
+    discard         = 1'b0;
+
+    if (head.sop && wrap) begin
+      action_words = 4'd1;
+    end else if (head.sop) begin
+      action_words = first_words;
+    end else begin
+      action_position = flit_position_q;
+      action_words    = (flits_left_q == 11'd1) ? last_words_q : 4'd8;
+    end
+    action_enter = action_position[7:0] == 8'd0;
+    action_cross = crosses(action_position[7:3], action_words);
+    action_slot  = action_enter ? slot_now + 2'd1 : slot_now;
+    slot_next    = action_cross ? action_slot + 2'd1 : action_slot;
+    window       = {1'b0, live_now} + 4'(action_enter || action_cross) <= 4'(LiveBlocks);
+
+    if (head_valid && !ring_on) begin
+      // the ring stopped, and its queues are flushed with it
+      take    = 1'b1;
+      discard = 1'b1;
+    end else if (head_valid && window) begin
+      action = 1'b1;
+      if (head.sop && wrap) begin
+        // wrap marker, the record follows at offset 0 in the next cycle
+        action_marker = 1'b1;
+        position_next = lap;
+      end else if (head.sop) begin
+        take          = 1'b1;
+        action_eop    = flits_after == '0;
+        position_next = position_now + 32'(head.bytes);
+      end else begin
+        take       = 1'b1;
+        action_eop = flits_left_q == 11'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < Rings; r++) begin
+        position_q[r] <= '0;
+        slot_q[r]     <= 2'd3;
+        live_q[r]     <= '0;
+      end
+      flit_position_q <= '0;
+      flits_left_q    <= '0;
+      last_words_q    <= '0;
+      item_bytes_q    <= '0;
+      skip_q          <= '0;
+    end else begin
+      for (int r = 0; r < Rings; r++) begin
+        if (ring_clear_i[r]) begin
+          position_q[r] <= '0;
+          slot_q[r]     <= 2'd3;
+          live_q[r]     <= '0;
+        end else begin
+          if (action && head.ring == RingW'(r)) begin
+            position_q[r] <= position_next;
+            slot_q[r]     <= slot_next;
+          end
+          live_q[r] <= live_q[r]
+              + 3'(action && (action_enter || action_cross) && head.ring == RingW'(r))
+              - 3'(release_valid_i && release_ring_i == RingW'(r));
+        end
+      end
+
+      if (action && action_marker) begin
+        skip_q <= tail;
+      end else if (take && head.sop) begin
+        skip_q <= '0;
+      end
+      if (action && !action_marker && head.sop) begin
+        flit_position_q <= position_now + 32'd64;
+        flits_left_q    <= flits_after;
+        last_words_q    <= last_words;
+        item_bytes_q    <= head.bytes;
+      end else if (action && !action_marker) begin
+        flit_position_q <= flit_position_q + 32'd64;
+        flits_left_q    <= flits_left_q - 11'd1;
+      end
+    end
+  end
+
+  // group context, one cycle after the action
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_valid_o <= 1'b0;
+      ctx_o       <= '0;
+    end else begin
+      ctx_valid_o <= action;
+      if (action) begin
+        ctx_o.marker       <= action_marker;
+        ctx_o.request      <= head.request;
+        ctx_o.ring         <= head.ring;
+        ctx_o.sop          <= head.sop && !action_marker;
+        ctx_o.eop          <= action_eop;
+        ctx_o.words        <= action_words;
+        ctx_o.position     <= action_position;
+        ctx_o.end_position <= action_position + {25'd0, action_words, 3'd0};
+        ctx_o.slot         <= action_slot;
+        ctx_o.straddle     <= action_cross;
+        ctx_o.jump         <= lap;
+        ctx_o.bytes        <= head.sop ? head.bytes : item_bytes_q;
+      end
+    end
+  end
+
+  // space returned to the credit of hfh_sched, freed by the host or not needed for a wrap
+  logic [31:0] read_q[Rings];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < Rings; r++) begin
+        read_q[r]         <= '0;
+        space_return_o[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < Rings; r++) begin
+        logic [31:0] freed;
+        logic [31:0] refund;
+        freed  = (read_pointer_i[r] - read_q[r]) & ring_mask[r] & ~32'd7;
+        refund = '0;
+        if (take && head.sop && !discard && head.ring == RingW'(r)) begin
+          refund = 32'(head.bytes) - 32'd8 - skip_q;
+        end
+        read_q[r] <= read_q[r] + freed;
+        if (ring_clear_i[r]) begin
+          read_q[r]         <= read_pointer_i[r] & ~32'd7;
+          space_return_o[r] <= '0;
+        end else begin
+          space_return_o[r] <= freed + refund;
+        end
+      end
+    end
+  end
+
+  // per-ring status for hfh_sched and the drain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_o <= '0;
+      busy_o <= '0;
+    end else begin
+      for (int r = 0; r < Rings; r++) begin
+        logic busy;
+        busy = (pop_valid_i && ((pop_ring_i == RingW'(RequestRing)) ? r == RequestIndex :
+            pop_ring_i == RingW'(r))) || (tag_valid_q && tag_q.ring == RingW'(r)) ||
+            (ctx_valid_o && ctx_o.ring == RingW'(r));
+        for (int k = 0; k < Depth; k++) begin
+          logic [TagPointerW-1:0] slot;
+          slot = TagPointerW'((32'(tag_read_q) + k) % Depth);
+          if (CountW'(k) < tag_count_q && tag_fifo_q[slot].ring == RingW'(r)) begin
+            busy = 1'b1;
+          end
+        end
+        busy_o[r] <= busy;
+        room_o[r] <= live_q[r] <= 3'd2;
+      end
+    end
+  end
 
   hfh_ring_space #(
       .CFG(CFG)
@@ -182,534 +529,57 @@ module hfh_ring_pop #(
       .rst_ni            (rst_ni),
       .size_log2_i       (size_log2_i),
       .read_pointer_i    (read_pointer_i),
-      .alloc_position_i  (alloc_position_q),
+      .alloc_position_i  (position_q),
       .ring_active_i     (ring_active_i),
       .queue_items_i     (queue_items_i),
       .queue_head_bytes_i(queue_head_bytes_i),
       .request_pending_i (request_pending_o),
-      .request_bytes_i   (request_head_bytes),
-      .tail_o            (space_tail),
-      .lap_o             (space_lap),
-      .free_o            (space_free),
-      .wrap_free_o       (space_wrap_free),
+      .request_bytes_i   (request_bytes_o),
       .space_ok_o        (space_ok_o)
   );
 
-  // rings whose background values are not yet fresh
-  logic [Rings-1:0] recent_q[Settle];
-  logic [Rings-1:0] settled;
-  logic             action;
-
-  always_comb begin
-    settled = '1;
-    for (int k = 0; k < Settle; k++) begin
-      settled = settled & ~recent_q[k];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int k = 0; k < Settle; k++) begin
-        recent_q[k] <= '1;
-      end
-    end else begin
-      for (int r = 0; r < Rings; r++) begin
-        recent_q[0][r] <= ring_clear_i[r] || (action && ring_q == RingW'(r));
-      end
-      for (int k = 1; k < Settle; k++) begin
-        recent_q[k] <= recent_q[k-1];
-      end
-    end
-  end
-
-  // grant state
-  logic                    urgent_q;
-  logic                    urgent_d;
-  logic        [     16:0] budget_q;
-  logic        [     16:0] budget_d;
-  logic        [     16:0] served_q;
-  logic        [     16:0] served_d;
-  logic        [     31:0] position_q;
-  logic        [     31:0] position_d;
-  logic        [     31:0] lap_q;
-  logic        [     31:0] lap_d;
-  logic        [     31:0] tail_q;
-  logic        [     31:0] tail_d;
-  logic signed [     32:0] free_q;
-  logic signed [     32:0] free_d;
-  logic signed [     32:0] wrap_free_q;
-  logic signed [     32:0] wrap_free_d;
-  logic        [      1:0] slot_q;
-  logic        [      1:0] slot_d;
-  logic                    locked_q;
-  logic                    locked_d;
-  logic                    lock_lane_q;
-  logic                    lock_lane_d;
-  logic                    turn_q;
-  logic                    turn_d;
-  logic                    lane_q;
-  logic                    lane_d;
-  logic        [     31:0] flit_position_q;
-  logic        [     31:0] flit_position_d;
-  logic        [     10:0] flits_left_q;
-  logic        [     10:0] flits_left_d;
-  logic        [      3:0] last_words_q;
-  logic        [      3:0] last_words_d;
-  logic        [     16:0] item_bytes_q;
-  logic        [     16:0] item_bytes_d;
-
-  // views of the granted ring
-  logic        [RingW-1:0] grant_index;
-  logic                    grant_active;
-  logic                    grant_settled;
-  logic        [RingW-1:0] load_index;
-  logic                    ring_active;
-  logic                    ring_settled;
-  logic        [     31:0] size_now;
-  logic        [      2:0] live_now;
-  logic        [Lanes-1:0] head_valid;
-  logic        [     16:0] head_bytes      [Lanes];
-  logic        [     10:0] flits_after     [Lanes];
-  logic        [      3:0] last_words      [Lanes];
-  logic        [      3:0] first_words     [Lanes];
-
-  always_comb begin
-    grant_index = grant_ring_i;
-    if (grant_ring_i == RingW'(RequestRing)) begin
-      grant_index = RingW'(RequestIndex);
-    end
-    grant_active  = 1'b0;
-    grant_settled = 1'b0;
-    ring_active   = 1'b0;
-    ring_settled  = 1'b0;
-    size_now      = '0;
-    live_now      = '0;
-    for (int r = 0; r < Rings; r++) begin
-      if (grant_index == RingW'(r)) begin
-        grant_active  = ring_active_i[r];
-        grant_settled = settled[r];
-      end
-      if (ring_q == RingW'(r)) begin
-        ring_active  = ring_active_i[r];
-        ring_settled = settled[r];
-        size_now     = ring_size[r];
-        live_now     = live_q[r];
-      end
-    end
-  end
-
-  always_comb begin
-    head_valid = '0;
-    for (int l = 0; l < Lanes; l++) begin
-      head_bytes[l] = '0;
-    end
-    if (ring_q == RingW'(RequestIndex)) begin
-      head_valid[0] = request_head_valid && request_head.sop;
-      head_bytes[0] = request_head_bytes;
-    end else begin
-      for (int r = 0; r < CFG.num_rings; r++) begin
-        if (ring_q == RingW'(r)) begin
-          for (int l = 0; l < Lanes; l++) begin
-            head_valid[l] = queue_items_i[r][l] != 8'd0;
-            head_bytes[l] = queue_head_bytes_i[r][l];
-          end
-        end
-      end
-    end
-  end
-
-  // flits and group words of each head item
-  always_comb begin
-    for (int l = 0; l < Lanes; l++) begin
-      logic [13:0] payload_words;
-      logic [13:0] payload_less;
-      payload_words = head_bytes[l][16:3] - 14'd3;
-      payload_less  = payload_words - 14'd1;
-      if (payload_words == '0) begin
-        flits_after[l] = '0;
-        last_words[l]  = 4'd3;
-      end else begin
-        flits_after[l] = payload_less[13:3];
-        last_words[l]  = 4'd4 + 4'(payload_less[2:0]);
-      end
-      first_words[l] = (flits_after[l] == '0) ? last_words[l] : 4'd8;
-    end
-  end
-
-  // action of this cycle
-  logic             action_marker;
-  logic             action_queue;
-  logic             action_sop;
-  logic             action_eop;
-  logic             action_lane;
-  logic [      3:0] action_words;
-  logic [     31:0] action_position;
-  logic [     16:0] action_bytes;
-  logic [      1:0] action_slot;
-  logic             action_enter;
-  logic             action_cross;
-
-  logic [Lanes-1:0] wrap;
-  logic [Lanes-1:0] usable;
-  logic [Lanes-1:0] window;
-  logic [Lanes-1:0] go;
-  logic             pick;
-
-  always_comb begin
-    state_d         = state_q;
-    ring_d          = ring_q;
-    urgent_d        = urgent_q;
-    budget_d        = budget_q;
-    served_d        = served_q;
-    position_d      = position_q;
-    lap_d           = lap_q;
-    tail_d          = tail_q;
-    free_d          = free_q;
-    wrap_free_d     = wrap_free_q;
-    slot_d          = slot_q;
-    locked_d        = locked_q;
-    lock_lane_d     = lock_lane_q;
-    turn_d          = turn_q;
-    lane_d          = lane_q;
-    flit_position_d = flit_position_q;
-    flits_left_d    = flits_left_q;
-    last_words_d    = last_words_q;
-    item_bytes_d    = item_bytes_q;
-    load_index      = ring_q;
-
-    action          = 1'b0;
-    action_marker   = 1'b0;
-    action_queue    = 1'b0;
-    action_sop      = 1'b0;
-    action_eop      = 1'b0;
-    action_lane     = 1'b0;
-    action_words    = '0;
-    action_position = '0;
-    action_bytes    = '0;
-    action_enter    = 1'b0;
-    action_cross    = 1'b0;
-    action_slot     = slot_q;
-
-    wrap            = '0;
-    usable          = '0;
-    window          = '0;
-    go              = '0;
-    pick            = turn_q;
-
-    case (state_q)
-      PopIdle: begin
-        if (grant_valid_i && grant_ready_o) begin
-          ring_d     = grant_index;
-          urgent_d   = grant_urgent_i;
-          budget_d   = grant_budget_i;
-          served_d   = '0;
-          load_index = grant_index;
-          if (!grant_active) begin
-            state_d = PopDone;
-          end else if (grant_settled) begin
-            state_d = PopRun;
-          end else begin
-            state_d = PopSettle;
-          end
-        end
-      end
-
-      PopSettle: begin
-        if (!ring_active) begin
-          state_d = PopDone;
-        end else if (ring_settled) begin
-          state_d = PopRun;
-        end
-      end
-
-      PopRun: begin
-        for (int l = 0; l < Lanes; l++) begin
-          wrap[l] = {15'd0, head_bytes[l]} > tail_q;
-          // after a wrap marker only the record that needed it may follow
-          usable[l] = head_valid[l] && head_bytes[l] <= budget_q &&
-              (!locked_q || lock_lane_q == 1'(l)) &&
-              (wrap[l] ? wrap_free_q >= 33'sd0 : free_q >= $signed({16'd0, head_bytes[l]}));
-          if (wrap[l]) begin
-            window[l] = {1'b0, live_now} + 4'(position_q[7:0] == 8'd0) <= 4'(LiveBlocks);
-          end else begin
-            window[l] = {1'b0, live_now} + 4'(position_q[7:0] == 8'd0 || crosses(
-                                              position_q[7:3], first_words[l])) <= 4'(LiveBlocks);
-          end
-        end
-        go = usable & window;
-
-        if (go[turn_q]) begin
-          pick = turn_q;
-        end else begin
-          pick = !turn_q;
-        end
-
-        if (!ring_active) begin
-          state_d = PopDone;
-        end else if (go[pick] && wrap[pick]) begin
-          // wrap marker, the record follows at offset 0 once it fits
-          action          = 1'b1;
-          action_marker   = 1'b1;
-          action_words    = 4'd1;
-          action_position = position_q;
-          action_enter    = position_q[7:0] == 8'd0;
-          action_slot     = action_enter ? slot_q + 2'd1 : slot_q;
-          slot_d          = action_slot;
-          locked_d        = 1'b1;
-          lock_lane_d     = pick;
-          position_d      = lap_q;
-          tail_d          = size_now;
-          free_d          = wrap_free_q;
-          wrap_free_d     = wrap_free_q - $signed({1'b0, size_now});
-          lap_d           = lap_q + size_now;
-        end else if (go[pick]) begin
-          action          = 1'b1;
-          action_queue    = ring_q != RingW'(RequestIndex);
-          action_sop      = 1'b1;
-          action_eop      = flits_after[pick] == '0;
-          action_lane     = pick;
-          action_words    = first_words[pick];
-          action_position = position_q;
-          action_bytes    = head_bytes[pick];
-          action_enter    = position_q[7:0] == 8'd0;
-          action_cross    = crosses(position_q[7:3], first_words[pick]);
-          action_slot     = action_enter ? slot_q + 2'd1 : slot_q;
-          slot_d          = action_cross ? action_slot + 2'd1 : action_slot;
-
-          position_d      = position_q + 32'(head_bytes[pick]);
-          free_d          = free_q - $signed({16'd0, head_bytes[pick]});
-          if (tail_q == 32'(head_bytes[pick])) begin
-            tail_d      = size_now;
-            lap_d       = lap_q + size_now;
-            wrap_free_d = wrap_free_q - $signed({1'b0, size_now});
-          end else begin
-            tail_d = tail_q - 32'(head_bytes[pick]);
-          end
-          budget_d = budget_q - head_bytes[pick];
-          served_d = served_q + head_bytes[pick];
-          turn_d   = !pick;
-          locked_d = 1'b0;
-
-          if (flits_after[pick] != '0) begin
-            state_d         = PopFlits;
-            lane_d          = pick;
-            flit_position_d = position_q + 32'd64;
-            flits_left_d    = flits_after[pick];
-            last_words_d    = last_words[pick];
-            item_bytes_d    = head_bytes[pick];
-          end
-        end else if (!(|(usable & ~window))) begin
-          state_d = PopDone;
-        end
-      end
-
-      PopFlits: begin
-        action_words    = (flits_left_q == 11'd1) ? last_words_q : 4'd8;
-        action_position = flit_position_q;
-        action_enter    = flit_position_q[7:0] == 8'd0;
-        action_cross    = crosses(flit_position_q[7:3], action_words);
-        action_slot     = action_enter ? slot_q + 2'd1 : slot_q;
-        if (!ring_active) begin
-          // the ring is stopping and its queues are flushed with it
-          state_d = PopDone;
-        end else if ((ring_q != RingW'(RequestIndex) || request_head_valid) &&
-                     {1'b0, live_now} + 4'(action_enter || action_cross) <= 4'(LiveBlocks)) begin
-          action          = 1'b1;
-          action_queue    = ring_q != RingW'(RequestIndex);
-          action_eop      = flits_left_q == 11'd1;
-          action_lane     = lane_q;
-          action_bytes    = item_bytes_q;
-          slot_d          = action_cross ? action_slot + 2'd1 : action_slot;
-          flit_position_d = flit_position_q + 32'd64;
-          flits_left_d    = flits_left_q - 11'd1;
-          if (flits_left_q == 11'd1) begin
-            state_d = PopRun;
-          end
-        end
-      end
-
-      PopDone: begin
-        state_d = PopIdle;
-      end
-
-      default: begin
-        state_d = PopIdle;
-      end
-    endcase
-
-    // local copies of the granted ring
-    if (state_d == PopRun && (state_q == PopIdle || state_q == PopSettle)) begin
-      for (int r = 0; r < Rings; r++) begin
-        if (load_index == RingW'(r)) begin
-          position_d  = alloc_position_q[r];
-          slot_d      = alloc_slot_q[r];
-          locked_d    = alloc_locked_q[r];
-          lock_lane_d = alloc_lock_lane_q[r];
-          tail_d      = space_tail[r];
-          lap_d       = space_lap[r];
-          free_d      = space_free[r];
-          wrap_free_d = space_wrap_free[r];
-        end
-      end
-    end
-  end
-
-  assign grant_ready_o = running_q && state_q == PopIdle && !quiesce_i;
-  assign request_take  = action && !action_marker && ring_q == RingW'(RequestIndex);
-
-  assign pop_valid_o   = action && action_queue;
-  assign pop_ring_o    = ring_q;
-  assign pop_lane_o    = action_lane;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q         <= PopIdle;
-      ring_q          <= '0;
-      urgent_q        <= 1'b0;
-      budget_q        <= '0;
-      served_q        <= '0;
-      position_q      <= '0;
-      lap_q           <= '0;
-      tail_q          <= '0;
-      free_q          <= '0;
-      wrap_free_q     <= '0;
-      slot_q          <= '0;
-      locked_q        <= 1'b0;
-      lock_lane_q     <= 1'b0;
-      turn_q          <= 1'b0;
-      lane_q          <= 1'b0;
-      flit_position_q <= '0;
-      flits_left_q    <= '0;
-      last_words_q    <= '0;
-      item_bytes_q    <= '0;
-    end else begin
-      state_q         <= state_d;
-      ring_q          <= ring_d;
-      urgent_q        <= urgent_d;
-      budget_q        <= budget_d;
-      served_q        <= served_d;
-      position_q      <= position_d;
-      lap_q           <= lap_d;
-      tail_q          <= tail_d;
-      free_q          <= free_d;
-      wrap_free_q     <= wrap_free_d;
-      slot_q          <= slot_d;
-      locked_q        <= locked_d;
-      lock_lane_q     <= lock_lane_d;
-      turn_q          <= turn_d;
-      lane_q          <= lane_d;
-      flit_position_q <= flit_position_d;
-      flits_left_q    <= flits_left_d;
-      last_words_q    <= last_words_d;
-      item_bytes_q    <= item_bytes_d;
-    end
-  end
-
-  // per-ring state written back from the grant
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_locked_q    <= '0;
-      alloc_lock_lane_q <= '0;
-      for (int r = 0; r < Rings; r++) begin
-        alloc_position_q[r] <= '0;
-        alloc_slot_q[r]     <= 2'd3;
-        live_q[r]           <= '0;
-      end
-    end else begin
-      for (int r = 0; r < Rings; r++) begin
-        if (ring_clear_i[r]) begin
-          alloc_position_q[r]  <= '0;
-          alloc_slot_q[r]      <= 2'd3;
-          alloc_locked_q[r]    <= 1'b0;
-          alloc_lock_lane_q[r] <= 1'b0;
-          live_q[r]            <= '0;
-        end else begin
-          if (action && ring_q == RingW'(r)) begin
-            alloc_position_q[r]  <= position_d;
-            alloc_slot_q[r]      <= slot_d;
-            alloc_locked_q[r]    <= locked_d;
-            alloc_lock_lane_q[r] <= lock_lane_d;
-          end
-          live_q[r] <= live_q[r]
-              + 3'(action && (action_enter || action_cross) && ring_q == RingW'(r))
-              - 3'(release_valid_i && release_ring_i == RingW'(r));
-        end
-      end
-    end
-  end
-
-  // grant report
-  assign served_valid_o  = state_q == PopDone;
-  assign served_ring_o   = (ring_q == RingW'(RequestIndex)) ? RingW'(RequestRing) : ring_q;
-  assign served_bytes_o  = served_q;
-  assign served_urgent_o = urgent_q;
-  assign granted_o       = state_q != PopIdle;
-  assign granted_ring_o  = ring_q;
-
-  // group context, one cycle after the pop
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_valid_o    <= 1'b0;
-      ctx_marker_o   <= 1'b0;
-      ctx_request_o  <= 1'b0;
-      ctx_ring_o     <= '0;
-      ctx_sop_o      <= 1'b0;
-      ctx_eop_o      <= 1'b0;
-      ctx_words_o    <= '0;
-      ctx_position_o <= '0;
-      ctx_slot_o     <= '0;
-      ctx_cross_o    <= 1'b0;
-      ctx_jump_o     <= '0;
-      ctx_bytes_o    <= '0;
-    end else begin
-      ctx_valid_o <= action;
-      if (action) begin
-        ctx_marker_o   <= action_marker;
-        ctx_request_o  <= ring_q == RingW'(RequestIndex);
-        ctx_ring_o     <= ring_q;
-        ctx_sop_o      <= action_sop;
-        ctx_eop_o      <= action_eop;
-        ctx_words_o    <= action_words;
-        ctx_position_o <= action_position;
-        ctx_slot_o     <= action_slot;
-        ctx_cross_o    <= action_cross;
-        ctx_jump_o     <= lap_q;
-        ctx_bytes_o    <= action_bytes;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (request_take) begin
-      ctx_flit_o <= request_head;
-    end
-  end
-
 `ifndef SYNTHESIS
   logic [31:0] record_offset;
-  assign record_offset = action_position & (size_now - 32'd1);
+  assign record_offset = position_now & mask_now;
 
   record_inside_ring_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      action && action_sop |-> 33'(record_offset) + 33'(action_bytes) <= 33'(size_now));
+      action && head.sop && !action_marker |->
+      33'(record_offset) + 33'(head.bytes) <= 33'(size_now));
 
   record_bytes_sane_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      action && action_sop |-> action_bytes >= 17'(RecordHeaderBytes) && action_bytes[2:0] == 3'd0);
+      head_valid && head.sop |-> head.bytes >= 17'(RecordHeaderBytes) && head.bytes[2:0] == 3'd0);
 
   live_blocks_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) live_now <= 3'(LiveBlocks));
 
-  request_fifo_bound_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) request_count_q <= 2'd2);
+  tag_fifo_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(tag_push && tag_count_q == CountW'(Depth)) && tag_count_q <= CountW'(Depth));
+
+  flit_fifo_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(flit_push && flit_count_q == CountW'(FlitDepth)) && flit_count_q <= CountW'(FlitDepth));
+
+  flit_present_for_group_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flit_take |-> flit_count_q != '0 || flit_valid);
+
+  one_flit_source_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(pop_flit_valid_i && request_late_valid_q[1]));
 
   request_take_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      request_take |-> request_head_valid && (request_head.sop == action_sop) && !request_drop);
+      request_take |-> request_head_valid && request_head.sop && request_head.eop);
 
-  grant_ring_known_a :
+  request_fifo_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request_count_q <= 2'd2);
+
+  continuation_follows_start_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_valid_i && grant_ready_o |-> 32'(grant_index) < Rings);
+      action && !head.sop |-> flits_left_q != '0);
 
   two_lanes_a :
   assert property (@(posedge clk_i) Lanes == 2);

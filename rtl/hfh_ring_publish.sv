@@ -42,6 +42,7 @@ module hfh_ring_publish #(
     output logic [              31:0] post_position_o,
 
     output logic [Rings-1:0] irq_o,
+    output logic [Rings-1:0] irq_status_o,
     output logic [Rings-1:0] publish_o,
     output logic [     31:0] published_pointer_o[Rings]
 );
@@ -117,6 +118,8 @@ module hfh_ring_publish #(
   logic [Rings-1:0] timer_run_q;
   logic [TickW-1:0] timer_q       [Rings];
   logic [Rings-1:0] due_q;
+  logic [Rings-1:0] next_due_q;
+  logic [Rings-1:0] error_seen_q;
   logic [     31:0] target_q      [Rings];
   logic [Rings-1:0] target_new_q;
   logic [Rings-1:0] covered_q;
@@ -129,7 +132,7 @@ module hfh_ring_publish #(
   always_comb begin
     for (int r = 0; r < Rings; r++) begin
       eligible[r] = due_q[r] && covered_q[r] && !target_new_q[r] && !outstanding_q[r] &&
-          ring_active_i[r] && !quiesce_i;
+          ring_active_i[r] && !error_seen_q[r] && !quiesce_i;
     end
   end
 
@@ -197,6 +200,8 @@ module hfh_ring_publish #(
       turn_q        <= '0;
       timer_run_q   <= '0;
       due_q         <= '0;
+      next_due_q    <= '0;
+      error_seen_q  <= '0;
       target_new_q  <= '0;
       covered_q     <= '0;
       outstanding_q <= '0;
@@ -224,6 +229,8 @@ module hfh_ring_publish #(
           timer_run_q[r]         <= 1'b0;
           timer_q[r]             <= '0;
           due_q[r]               <= 1'b0;
+          next_due_q[r]          <= 1'b0;
+          error_seen_q[r]        <= 1'b0;
           target_q[r]            <= '0;
           target_new_q[r]        <= 1'b0;
           outstanding_q[r]       <= 1'b0;
@@ -243,13 +250,24 @@ module hfh_ring_publish #(
             timer_q[r] <= timer_q[r] + TickW'(1);
           end
 
-          // a start while a publish waits moves its pointer to the newest record
-          target_new_q[r] <= start[r];
-          if (start[r]) begin
-            due_q[r]    <= 1'b1;
-            target_q[r] <= end_now[r];
-          end else if (issue_here[r]) begin
-            due_q[r] <= 1'b0;
+          // the target is fixed when the publish becomes due, and a start while it waits is
+          // collected into the next publish, which takes its target when this one issues
+          if (issue_here[r]) begin
+            due_q[r]        <= next_due_q[r] || start[r];
+            next_due_q[r]   <= 1'b0;
+            target_new_q[r] <= next_due_q[r] || start[r];
+            if (next_due_q[r] || start[r]) begin
+              target_q[r] <= end_now[r];
+            end
+          end else if (start[r] && due_q[r]) begin
+            next_due_q[r]   <= 1'b1;
+            target_new_q[r] <= 1'b0;
+          end else if (start[r]) begin
+            due_q[r]        <= 1'b1;
+            target_new_q[r] <= 1'b1;
+            target_q[r]     <= end_now[r];
+          end else begin
+            target_new_q[r] <= 1'b0;
           end
 
           if (issue_here[r]) begin
@@ -261,13 +279,19 @@ module hfh_ring_publish #(
           if (done_here[r] && done_publish_i) begin
             outstanding_q[r] <= 1'b0;
           end
-          if (done_here[r] && !done_publish_i && !done_error_i) begin
+          // nothing at or after a failed burst is ever published
+          if (done_here[r] && done_error_i) begin
+            error_seen_q[r] <= 1'b1;
+          end
+          if (done_here[r] && !done_publish_i && !done_error_i && !error_seen_q[r]) begin
             acked_q[r] <= done_value_i;
           end
         end
 
-        // the interrupt status survives a disable and clears only by software
-        if (done_here[r] && done_publish_i && !done_error_i) begin
+        // the interrupt status survives a disable and clears only by software, and a ring
+        // stopped by a write error raises none until it is enabled again
+        if (done_here[r] && done_publish_i && !done_error_i && !error_seen_q[r] &&
+            !ring_clear_i[r]) begin
           irq_status_q[r] <= 1'b1;
         end else if (irq_clear_i[r]) begin
           irq_status_q[r] <= 1'b0;
@@ -279,7 +303,8 @@ module hfh_ring_publish #(
   always_comb begin
     for (int r = 0; r < Rings; r++) begin
       flush_o[r] = due_q[r];
-      irq_o[r]   = irq_status_q[r] && irq_enable_i[r];
+      irq_o[r] = irq_status_q[r] && irq_enable_i[r];
+      irq_status_o[r] = irq_status_q[r];
     end
   end
 

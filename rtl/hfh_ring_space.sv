@@ -18,11 +18,7 @@ module hfh_ring_space #(
     input logic             request_pending_i,
     input logic [     16:0] request_bytes_i,
 
-    output logic        [     31:0] tail_o     [Rings],
-    output logic        [     31:0] lap_o      [Rings],
-    output logic signed [     32:0] free_o     [Rings],
-    output logic signed [     32:0] wrap_free_o[Rings],
-    output logic        [Rings-1:0] space_ok_o
+    output logic [Rings-1:0] space_ok_o
 );
 
   localparam int unsigned RequestIndex = CFG.num_rings;
@@ -49,29 +45,30 @@ module hfh_ring_space #(
   end
 
   // used bytes and distance to the ring end, then free space with and without a wrap
-  logic [31:0] used_q[Rings];
+  logic        [31:0] used_q     [Rings];
+  logic        [31:0] tail_q     [Rings];
+  logic signed [32:0] free_q     [Rings];
+  logic signed [32:0] wrap_free_q[Rings];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int r = 0; r < Rings; r++) begin
         used_q[r]      <= '0;
-        tail_o[r]      <= '0;
-        lap_o[r]       <= '0;
-        free_o[r]      <= '0;
-        wrap_free_o[r] <= '0;
+        tail_q[r]      <= '0;
+        free_q[r]      <= '0;
+        wrap_free_q[r] <= '0;
       end
     end else begin
       for (int r = 0; r < Rings; r++) begin
         used_q[r] <= (alloc_position_i[r] - read_pointer_i[r]) & ring_mask[r];
-        tail_o[r] <= ring_size[r] - (alloc_position_i[r] & ring_mask[r]);
-        lap_o[r] <= (alloc_position_i[r] | ring_mask[r]) + 32'd1;
-        free_o[r] <= $signed({1'b0, ring_size[r]}) - 33'sd64 - $signed({1'b0, used_q[r]});
-        wrap_free_o[r] <= $signed(
+        tail_q[r] <= ring_size[r] - (alloc_position_i[r] & ring_mask[r]);
+        free_q[r] <= $signed({1'b0, ring_size[r]}) - 33'sd64 - $signed({1'b0, used_q[r]});
+        wrap_free_q[r] <= $signed(
             {1'b0, ring_size[r]}
         ) - 33'sd64 - $signed(
             {1'b0, used_q[r]}
         ) - $signed(
-            {1'b0, tail_o[r]}
+            {1'b0, tail_q[r]}
         );
       end
     end
@@ -84,13 +81,13 @@ module hfh_ring_space #(
     room = '1;
     for (int r = 0; r < Rings; r++) begin
       if (r == RequestIndex) begin
-        if (request_pending_i && !fits(request_bytes_i, tail_o[r], free_o[r], wrap_free_o[r])) begin
+        if (request_pending_i && !fits(request_bytes_i, tail_q[r], free_q[r], wrap_free_q[r])) begin
           room[r] = 1'b0;
         end
       end else begin
         for (int l = 0; l < Lanes; l++) begin
           if (queue_items_i[r][l] != 8'd0 && !fits(
-                  queue_head_bytes_i[r][l], tail_o[r], free_o[r], wrap_free_o[r]
+                  queue_head_bytes_i[r][l], tail_q[r], free_q[r], wrap_free_q[r]
               )) begin
             room[r] = 1'b0;
           end

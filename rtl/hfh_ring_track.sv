@@ -1,7 +1,7 @@
 module hfh_ring_track #(
     parameter  hfh_pkg::hfh_cfg_t CFG    = hfh_pkg::HFH_CFG,
     localparam int unsigned       Rings  = CFG.num_rings + 1,
-    localparam int unsigned       CountW = $clog2(CFG.write_slots + 1)
+    localparam int unsigned       CountW = $clog2(2 * CFG.write_slots + 1)
 ) (
     input logic clk_i,
     // assertions are disabled in reset, which Verilator counts as a synchronous use
@@ -33,7 +33,7 @@ module hfh_ring_track #(
   import hfh_pkg::*;
 
   localparam int unsigned Slots = CFG.write_slots;
-  localparam int unsigned BeatLimit = CFG.max_bursts * 4;
+  localparam int unsigned BeatLimit = 2 * CFG.write_slots;
   localparam int unsigned EntryIndexW = $clog2(Slots);
   localparam int unsigned RequestIndex = CFG.num_rings;
 
@@ -42,17 +42,8 @@ module hfh_ring_track #(
     logic [31:0] value;
   } entry_t;
 
-  logic running_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
-  assign b_ready_o = running_q;
+  // rst_ni is the synchronized block reset, so b_ready rises with the first cycle out of reset
+  assign b_ready_o = rst_ni;
 
   // free entries, first never used ones, then returned ones
   logic   [     CountW-1:0] fresh_q;
@@ -163,7 +154,7 @@ module hfh_ring_track #(
         recycle_write_q <= recycle_write_q + CountW'(1);
       end
 
-      bursts_q <= bursts_o + CountW'(alloc_valid_i);
+      bursts_q <= bursts_q - CountW'(retire) + CountW'(alloc_valid_i);
       beats_q  <= beats_o + (alloc_valid_i ? CountW'(alloc_beats_i) : '0);
 
       for (int r = 0; r < Rings; r++) begin
@@ -215,8 +206,9 @@ module hfh_ring_track #(
   entry_t alloc_entry;
   assign alloc_entry = '{publish: alloc_publish_i, value: alloc_value_i};
 
-  // a response frees its slot and beats for the issue decision of the same cycle
-  assign bursts_o = bursts_q - CountW'(retire);
+  // a response frees its slot for the issue decision of its own cycle and its beats one cycle
+  // later, so the entry it frees is recycled by the time the next burst is allocated
+  assign bursts_o = bursts_q - CountW'(retire) - CountW'(b_valid_i && b_ready_o);
   assign beats_o = beats_q - (retire ? CountW'(retire_beats) : '0);
 
   hfh_ram_1r1w #(
@@ -257,7 +249,7 @@ module hfh_ring_track #(
 
   alloc_has_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_valid_i |-> 32'(bursts_o) < Slots && (use_fresh || !recycle_empty || retire));
+      alloc_valid_i |-> 32'(bursts_q) - 32'(retire) < Slots && (use_fresh || !recycle_empty || retire));
 
   logic [CountW-1:0] recycle_count;
   assign recycle_count = recycle_write_q - recycle_read_q;

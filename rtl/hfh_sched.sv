@@ -10,20 +10,29 @@ module hfh_sched #(
     input hfh_pkg::hfh_ring_cfg_t ring_cfg_i[CFG.num_rings+1],
     input logic [15:0] quantum_i,
     input logic [15:0] urgent_rate_i,
-    input logic [7:0] queue_items_i[CFG.num_rings][CFG.num_lanes],
-    input logic [16:0] queue_head_bytes_i[CFG.num_rings][CFG.num_lanes],
-    input logic queue_urgent_i[CFG.num_rings],
-    input logic request_pending_i,
-    input logic space_ok_i[CFG.num_rings+1],
-    output logic grant_valid_o,
-    output logic [hfh_pkg::RingW-1:0] grant_ring_o,
-    output logic grant_urgent_o,
-    output logic [16:0] grant_budget_o,
-    input logic grant_ready_i,
-    input logic served_valid_i,
-    input logic [hfh_pkg::RingW-1:0] served_ring_i,
-    input logic [16:0] served_bytes_i,
-    input logic served_urgent_i
+
+    input logic        queue_present_i     [CFG.num_rings][CFG.num_lanes],
+    input logic        queue_more_i        [CFG.num_rings][CFG.num_lanes],
+    input logic [16:0] queue_head_bytes_i  [CFG.num_rings][CFG.num_lanes],
+    input logic        queue_next_valid_i  [CFG.num_rings][CFG.num_lanes],
+    input logic [16:0] queue_next_bytes_i  [CFG.num_rings][CFG.num_lanes],
+    input logic        queue_urgent_i      [CFG.num_rings],
+    input logic        request_pending_i,
+    input logic [16:0] request_bytes_i,
+    input logic        request_next_valid_i,
+    input logic [16:0] request_next_bytes_i,
+
+    input logic        ring_active_i [CFG.num_rings+1],
+    input logic        ring_clear_i  [CFG.num_rings+1],
+    input logic        ring_room_i   [CFG.num_rings+1],
+    input logic [31:0] space_return_i[CFG.num_rings+1],
+    input logic        hold_i,
+
+    output logic                      pop_valid_o,
+    output logic [hfh_pkg::RingW-1:0] pop_ring_o,
+    output logic                      pop_lane_o,
+    output logic                      pop_sop_o,
+    output logic [              16:0] pop_bytes_o
 );
 
   import hfh_pkg::*;
@@ -33,82 +42,25 @@ module hfh_sched #(
   localparam int unsigned NumSlots = NumRings + 1;
   localparam int unsigned Request = NumRings;
   localparam int unsigned SlotAddrW = $clog2(NumSlots);
-  localparam int unsigned BudgetW = 17;
+  localparam int unsigned BytesW = 17;
   localparam int unsigned QuantumW = 20;
   localparam int unsigned BucketW = 20;
   localparam int unsigned DeficitW = 24;
+  localparam int unsigned CreditW = 33;
+  localparam int unsigned FlitsW = 8;
 
   localparam logic signed [BucketW-1:0] UrgentCap = 20'sd16384;
   localparam logic signed [BucketW-1:0] MinCap = 20'sd65536;
   localparam logic signed [BucketW-1:0] BucketFloor = -20'sd131072;
   localparam logic signed [DeficitW-1:0] DeficitMax = 24'sd4194303;
   localparam logic signed [DeficitW-1:0] DeficitFloor = -24'sd4194304;
-  localparam logic [BudgetW-1:0] BudgetMax = '1;
-  // request records are not visible here, so their grants carry enough for any request record
-  localparam logic [BudgetW-1:0] RequestBudgetBytes = BudgetW'(4096);
 
   typedef enum logic [1:0] {
-    CLASS_URGENT = 2'd0,
-    CLASS_MIN    = 2'd1,
-    CLASS_DWRR   = 2'd2
+    CLASS_NONE   = 2'd0,
+    CLASS_URGENT = 2'd1,
+    CLASS_MIN    = 2'd2,
+    CLASS_DWRR   = 2'd3
   } class_e;
-
-  // slot view of the inputs
-  logic        [ NumSlots-1:0] slot_ready;
-  logic        [ NumSlots-1:0] slot_data;
-  logic        [ NumSlots-1:0] slot_urgent;
-  logic        [  BudgetW-1:0] slot_head         [NumSlots];
-
-  // bucket and deficit state
-  logic signed [  BucketW-1:0] urgent_bucket_q   [NumSlots];
-  logic signed [  BucketW-1:0] urgent_bucket_d   [NumSlots];
-  logic signed [  BucketW-1:0] min_bucket_q      [NumSlots];
-  logic signed [  BucketW-1:0] min_bucket_d      [NumSlots];
-  logic signed [ DeficitW-1:0] deficit_q         [NumSlots];
-  logic signed [ DeficitW-1:0] deficit_base      [NumSlots];
-  logic signed [ DeficitW-1:0] deficit_d         [NumSlots];
-  logic signed [   DeficitW:0] head_wide         [NumSlots];
-  logic signed [   DeficitW:0] visit_sum         [NumSlots];
-  logic        [ QuantumW-1:0] quantum_q         [NumSlots];
-  logic        [  BudgetW-1:0] min_cap_q         [NumSlots];
-
-  // registered eligibility
-  logic        [ NumSlots-1:0] eligible_urgent_q;
-  logic        [ NumSlots-1:0] eligible_min_q;
-  logic        [ NumSlots-1:0] eligible_dwrr_q;
-  logic        [ NumSlots-1:0] fits_visit_q;
-  logic        [  BudgetW-1:0] urgent_budget_q   [NumSlots];
-  logic        [  BudgetW-1:0] min_budget_q      [NumSlots];
-  logic        [  BudgetW-1:0] visit_budget_q    [NumSlots];
-
-  // selection
-  logic        [SlotAddrW-1:0] urgent_pointer_q;
-  logic        [SlotAddrW-1:0] min_pointer_q;
-  logic        [SlotAddrW-1:0] dwrr_pointer_q;
-  logic        [ NumSlots-1:0] urgent_open;
-  logic        [ NumSlots-1:0] min_open;
-  logic        [ NumSlots-1:0] dwrr_open;
-  logic        [SlotAddrW-1:0] urgent_pick;
-  logic        [SlotAddrW-1:0] min_pick;
-  logic        [SlotAddrW-1:0] dwrr_pick;
-  logic                        decide;
-  logic                        grant_now;
-  logic        [SlotAddrW-1:0] grant_slot_d;
-  class_e                      grant_class_d;
-  logic        [  BudgetW-1:0] grant_budget_d;
-  logic        [ NumSlots-1:0] visit_add;
-
-  // a ring is pending from its grant to its served report
-  logic        [ NumSlots-1:0] pending_q;
-  class_e                      pending_class_q   [NumSlots];
-  logic        [  BudgetW-1:0] pending_budget_q  [NumSlots];
-  logic                        offer_q;
-  // a visit without a grant changes a deficit that the eligibility of the next cycle misses
-  logic        [ NumSlots-1:0] visited_q;
-  logic        [SlotAddrW-1:0] grant_slot_q;
-  class_e                      grant_class_q;
-  logic        [SlotAddrW-1:0] served_slot;
-  logic        [ NumSlots-1:0] served_here;
 
   // first requesting slot after the pointer, wrapping around
   function automatic logic [SlotAddrW-1:0] pick_after(input logic [NumSlots-1:0] request,
@@ -134,297 +86,340 @@ module hfh_sched #(
     return found_after ? after : first;
   endfunction
 
-  function automatic logic [BudgetW-1:0] to_budget(input logic signed [DeficitW:0] value);
-    if (value < 0) begin
-      return '0;
-    end else if (value > $signed({{(DeficitW + 1 - BudgetW) {1'b0}}, BudgetMax})) begin
-      return BudgetMax;
+  function automatic logic signed [BucketW-1:0] clamp_bucket(input logic signed [BucketW+1:0] value,
+                                                             input logic signed [BucketW-1:0] cap);
+    if (value > (BucketW + 2)'(cap)) begin
+      return cap;
+    end else if (value < (BucketW + 2)'(BucketFloor)) begin
+      return BucketFloor;
     end
-    return BudgetW'($unsigned(value));
+    return BucketW'(value);
   endfunction
 
+  function automatic logic signed [DeficitW-1:0] clamp_deficit(
+      input logic signed [DeficitW+1:0] value);
+    if (value > (DeficitW + 2)'(DeficitMax)) begin
+      return DeficitMax;
+    end else if (value < (DeficitW + 2)'(DeficitFloor)) begin
+      return DeficitFloor;
+    end
+    return DeficitW'(value);
+  endfunction
+
+  // pop register
+  logic                        pop_valid_q;
+  logic        [    RingW-1:0] pop_ring_q;
+  logic                        pop_lane_q;
+  logic        [   FlitsW-1:0] flits_left_q;
+  logic        [SlotAddrW-1:0] hold_slot_q;
+
+  // per slot state
+  logic signed [  BucketW-1:0] urgent_bucket_q  [NumSlots];
+  logic signed [  BucketW-1:0] min_bucket_q     [NumSlots];
+  logic signed [ DeficitW-1:0] deficit_q        [NumSlots];
+  logic signed [  CreditW-1:0] credit_q         [NumSlots];
+  logic        [ QuantumW-1:0] quantum_q        [NumSlots];
+  logic signed [  BucketW-1:0] min_cap_q        [NumSlots];
+  logic        [ NumRings-1:0] lane_turn_q;
+  logic        [SlotAddrW-1:0] urgent_pointer_q;
+  logic        [SlotAddrW-1:0] min_pointer_q;
+  logic        [SlotAddrW-1:0] dwrr_pointer_q;
+
   // slot view
+  logic        [ NumSlots-1:0] slot_data;
+  logic        [ NumSlots-1:0] slot_stale;
+  logic        [ NumSlots-1:0] slot_avail;
+  logic        [ NumSlots-1:0] slot_lane;
+  logic        [ NumSlots-1:0] slot_urgent;
+  logic        [   BytesW-1:0] slot_head        [NumSlots];
+  logic        [   FlitsW-1:0] slot_flits       [NumSlots];
+  logic        [ NumSlots-1:0] slot_ok;
+  logic        [ NumSlots-1:0] slot_live;
+
+  // precomputed updates
+  logic signed [  CreditW-1:0] charge           [NumSlots];
+  logic signed [  CreditW-1:0] credit_keep      [NumSlots];
+  logic signed [  CreditW-1:0] credit_take      [NumSlots];
+  logic signed [  BucketW-1:0] urgent_keep      [NumSlots];
+  logic signed [  BucketW-1:0] urgent_take      [NumSlots];
+  logic signed [  BucketW-1:0] min_keep         [NumSlots];
+  logic signed [  BucketW-1:0] min_take         [NumSlots];
+  logic signed [ DeficitW-1:0] deficit_take     [NumSlots];
+  logic signed [ DeficitW-1:0] deficit_visit    [NumSlots];
+  logic signed [ DeficitW-1:0] deficit_spend    [NumSlots];
+  logic        [ NumSlots-1:0] covers;
+  logic        [ NumSlots-1:0] covers_visit;
+
+  // choice
+  logic        [ NumSlots-1:0] urgent_open;
+  logic        [ NumSlots-1:0] min_open;
+  logic        [ NumSlots-1:0] dwrr_open;
+  logic        [SlotAddrW-1:0] urgent_pick;
+  logic        [SlotAddrW-1:0] min_pick;
+  logic        [SlotAddrW-1:0] visit_pick;
+  logic                        turn_go;
+  logic                        turn_wait;
+  logic                        choose;
+  logic                        continue_pop;
+  class_e                      choice_class;
+  logic        [SlotAddrW-1:0] choice_slot;
+  logic                        visit;
+
   always_comb begin
     for (int unsigned r = 0; r < NumRings; r++) begin
-      logic [BudgetW-1:0] head;
-      logic               any;
-      head = BudgetMax;
-      any  = 1'b0;
+      logic [NumLanes-1:0] present;
+      logic [NumLanes-1:0] blocked;
+      logic [NumLanes-1:0] usable;
+      logic [NumLanes-1:0] more;
+      logic [  BytesW-1:0] head   [NumLanes];
       for (int unsigned l = 0; l < NumLanes; l++) begin
-        if (queue_items_i[r][l] != '0) begin
-          any = 1'b1;
-          if (queue_head_bytes_i[r][l] < head) begin
-            head = queue_head_bytes_i[r][l];
-          end
-        end
+        present[l] = queue_present_i[r][l];
+        more[l]    = queue_more_i[r][l];
+        // the status of a queue popped this cycle still shows the record being popped
+        blocked[l] = pop_valid_q && pop_ring_q == RingW'(r) && pop_lane_q == 1'(l);
+        usable[l]  = blocked[l] ? more[l] && queue_next_valid_i[r][l] : present[l];
+        head[l]    = blocked[l] ? queue_next_bytes_i[r][l] : queue_head_bytes_i[r][l];
       end
-      slot_data[r]   = any;
-      slot_head[r]   = head;
+      slot_data[r]   = |present;
+      slot_stale[r]  = |(blocked & more & ~usable);
+      slot_avail[r]  = |usable;
+      slot_lane[r]   = usable[1] && (!usable[0] || lane_turn_q[r]);
+      slot_head[r]   = head[slot_lane[r]];
       slot_urgent[r] = queue_urgent_i[r];
     end
-    slot_data[Request]   = request_pending_i;
-    slot_head[Request]   = RequestBudgetBytes;
+    slot_data[Request] = request_pending_i;
+    if (pop_valid_q && pop_ring_q == RingW'(RequestRing)) begin
+      slot_stale[Request] = request_pending_i && !request_next_valid_i;
+      slot_avail[Request] = request_next_valid_i;
+      slot_head[Request]  = request_next_bytes_i;
+    end else begin
+      slot_stale[Request] = 1'b0;
+      slot_avail[Request] = request_pending_i;
+      slot_head[Request]  = request_bytes_i;
+    end
+    slot_lane[Request]   = 1'b0;
     slot_urgent[Request] = request_pending_i;
+
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      slot_ready[s] = ring_cfg_i[s].enable && space_ok_i[s];
+      logic [BytesW-1:0] payload;
+      payload = slot_head[s] - BytesW'(RecordHeaderBytes);
+      slot_flits[s] = (payload == '0) ? '0 : FlitsW'((payload - BytesW'(1)) >> 6);
     end
   end
 
-  // the request ring is slot NumRings here and ring RequestRing outside
+  // credit charge, the record and the largest wrap skip (its own bytes less 8)
   always_comb begin
-    served_slot = served_ring_i[SlotAddrW-1:0];
-    if (served_ring_i == RingW'(RequestRing)) begin
-      served_slot = SlotAddrW'(Request);
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      charge[s] = $signed({{(CreditW - BytesW - 1) {1'b0}}, slot_head[s], 1'b0}) - CreditW'(8);
+      slot_live[s] = ring_active_i[s] && ring_cfg_i[s].enable;
+      slot_ok[s] = slot_avail[s] && credit_q[s] >= charge[s] && slot_live[s] && ring_room_i[s];
     end
   end
 
-  // next bucket and deficit values
+  // next values with and without a charge
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
       logic signed [ BucketW+1:0] urgent_sum;
       logic signed [ BucketW+1:0] min_sum;
       logic signed [DeficitW+1:0] deficit_sum;
-      logic                       charge_deficit;
-      logic                       held;
+      logic signed [DeficitW+1:0] head_wide;
+      logic signed [DeficitW+1:0] quantum_wide;
 
-      served_here[s] = served_valid_i && (served_slot == SlotAddrW'(s));
-      held = pending_q[s] && !served_here[s];
+      credit_keep[s] = credit_q[s] + $signed({1'b0, space_return_i[s]});
+      credit_take[s] = credit_keep[s] - charge[s];
 
       urgent_sum = (BucketW + 2)'(urgent_bucket_q[s]);
       if (tick_i) begin
         urgent_sum = urgent_sum + $signed((BucketW + 2)'(urgent_rate_i));
       end
-      if (served_here[s] && pending_class_q[s] == CLASS_URGENT) begin
-        urgent_sum = urgent_sum - $signed((BucketW + 2)'(served_bytes_i));
-      end
-      if (urgent_sum > (BucketW + 2)'(UrgentCap)) begin
-        urgent_bucket_d[s] = UrgentCap;
-      end else if (urgent_sum < (BucketW + 2)'(BucketFloor)) begin
-        urgent_bucket_d[s] = BucketFloor;
-      end else begin
-        urgent_bucket_d[s] = BucketW'(urgent_sum);
-      end
+      urgent_keep[s] = clamp_bucket(urgent_sum, UrgentCap);
+      urgent_take[s] = clamp_bucket(urgent_sum - $signed((BucketW + 2)'(slot_head[s])), UrgentCap);
 
       min_sum = (BucketW + 2)'(min_bucket_q[s]);
       if (tick_i) begin
         min_sum = min_sum + $signed((BucketW + 2)'(ring_cfg_i[s].min_rate));
       end
-      if (served_here[s]) begin
-        min_sum = min_sum - $signed((BucketW + 2)'(served_bytes_i));
-      end
-      if (min_sum > $signed((BucketW + 2)'(min_cap_q[s]))) begin
-        min_bucket_d[s] = $signed(BucketW'(min_cap_q[s]));
-      end else if (min_sum < (BucketW + 2)'(BucketFloor)) begin
-        min_bucket_d[s] = BucketFloor;
-      end else begin
-        min_bucket_d[s] = BucketW'(min_sum);
-      end
+      min_keep[s] = clamp_bucket(min_sum, min_cap_q[s]);
+      min_take[s] = clamp_bucket(min_sum - $signed((BucketW + 2)'(slot_head[s])), min_cap_q[s]);
 
-      // guaranteed minimum service is not charged to the deficit
-      charge_deficit = served_here[s] && pending_class_q[s] != CLASS_MIN;
+      head_wide = $signed((DeficitW + 2)'(slot_head[s]));
+      quantum_wide = $signed((DeficitW + 2)'(quantum_q[s]));
       deficit_sum = (DeficitW + 2)'(deficit_q[s]);
-      if (charge_deficit) begin
-        deficit_sum = deficit_sum - $signed((DeficitW + 2)'(served_bytes_i));
-      end
-      if (!slot_data[s] && !held) begin
-        deficit_base[s] = '0;
-      end else if (deficit_sum < (DeficitW + 2)'(DeficitFloor)) begin
-        deficit_base[s] = DeficitFloor;
-      end else begin
-        deficit_base[s] = DeficitW'(deficit_sum);
-      end
+      deficit_take[s] = clamp_deficit(deficit_sum - head_wide);
+      deficit_visit[s] = clamp_deficit(deficit_sum + quantum_wide);
+      deficit_spend[s] = clamp_deficit(deficit_sum + quantum_wide - head_wide);
+      covers[s] = deficit_sum >= head_wide;
+      covers_visit[s] = deficit_sum + quantum_wide >= head_wide;
+    end
+  end
 
-      head_wide[s] = $signed((DeficitW + 1)'(slot_head[s]));
-      visit_sum[s] = (DeficitW + 1)'(deficit_base[s]) + $signed((DeficitW + 1)'(quantum_q[s]));
+  // class choice
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      urgent_open[s] = slot_ok[s] && slot_urgent[s] && urgent_bucket_q[s] > 0;
+      min_open[s]    = slot_ok[s] && min_bucket_q[s] > 0;
+      dwrr_open[s]   = slot_ok[s] && s != Request && quantum_q[s] != '0;
+    end
+    urgent_pick = pick_after(urgent_open, urgent_pointer_q);
+    min_pick = pick_after(min_open, min_pointer_q);
+    visit_pick = pick_after(dwrr_open, dwrr_pointer_q);
 
-      deficit_d[s] = deficit_base[s];
-      if (visit_add[s] && deficit_base[s] < DeficitMax - $signed(DeficitW'(quantum_q[s]))) begin
-        deficit_d[s] = deficit_base[s] + $signed(DeficitW'(quantum_q[s]));
+    turn_go = dwrr_open[dwrr_pointer_q] && covers[dwrr_pointer_q];
+    // the turn ring keeps its turn while the queue it just popped holds its next record
+    turn_wait = !turn_go && slot_stale[dwrr_pointer_q] && !slot_avail[dwrr_pointer_q] &&
+        deficit_q[dwrr_pointer_q] > 0 && dwrr_pointer_q != SlotAddrW'(Request);
+
+    continue_pop = !hold_i && flits_left_q != '0 && slot_live[hold_slot_q];
+    choose = 1'b0;
+    visit = 1'b0;
+    choice_class = CLASS_NONE;
+    choice_slot = visit_pick;
+    if (!hold_i && flits_left_q == '0) begin
+      if (urgent_open != '0) begin
+        choose       = 1'b1;
+        choice_class = CLASS_URGENT;
+        choice_slot  = urgent_pick;
+      end else if (min_open != '0) begin
+        choose       = 1'b1;
+        choice_class = CLASS_MIN;
+        choice_slot  = min_pick;
+      end else if (turn_go) begin
+        choose       = 1'b1;
+        choice_class = CLASS_DWRR;
+        choice_slot  = dwrr_pointer_q;
+      end else if (!turn_wait && dwrr_open != '0) begin
+        // a visit adds the quantum, and the record goes at once when the sum covers it
+        visit        = 1'b1;
+        choose       = covers_visit[visit_pick];
+        choice_class = CLASS_DWRR;
+        choice_slot  = visit_pick;
       end
     end
   end
 
+  // state update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
         urgent_bucket_q[s] <= '0;
         min_bucket_q[s]    <= '0;
         deficit_q[s]       <= '0;
+        credit_q[s]        <= '0;
         quantum_q[s]       <= '0;
         min_cap_q[s]       <= '0;
       end
-    end else begin
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        urgent_bucket_q[s] <= urgent_bucket_d[s];
-        min_bucket_q[s] <= min_bucket_d[s];
-        deficit_q[s] <= deficit_d[s];
-        quantum_q[s] <= QuantumW'(ring_cfg_i[s].weight) * QuantumW'(quantum_i);
-        min_cap_q[s]       <= (ring_cfg_i[s].min_rate >= 16'd4096) ? BudgetW'(65536)
-            : BudgetW'({ring_cfg_i[s].min_rate, 4'd0});
-      end
-    end
-  end
-
-  // eligibility, one cycle ahead of the selection
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eligible_urgent_q <= '0;
-      eligible_min_q    <= '0;
-      eligible_dwrr_q   <= '0;
-      fits_visit_q      <= '0;
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        urgent_budget_q[s] <= '0;
-        min_budget_q[s]    <= '0;
-        visit_budget_q[s]  <= '0;
-      end
-    end else begin
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        eligible_urgent_q[s] <= slot_ready[s] && slot_urgent[s] && slot_data[s]
-            && urgent_bucket_d[s] > 0;
-        eligible_min_q[s] <= slot_ready[s] && slot_data[s] && min_bucket_d[s] > 0;
-        eligible_dwrr_q[s] <= slot_ready[s] && slot_data[s] && s != Request;
-        fits_visit_q[s] <= head_wide[s] <= visit_sum[s];
-        urgent_budget_q[s] <= (urgent_bucket_d[s] > $signed(
-            BucketW'(slot_head[s])
-        )) ? to_budget(
-            (DeficitW + 1)'(urgent_bucket_d[s])
-        ) : slot_head[s];
-        min_budget_q[s] <= (min_bucket_d[s] > $signed(
-            BucketW'(slot_head[s])
-        )) ? to_budget(
-            (DeficitW + 1)'(min_bucket_d[s])
-        ) : slot_head[s];
-        visit_budget_q[s] <= to_budget(visit_sum[s]);
-      end
-    end
-  end
-
-  // selection, one grant per cycle while earlier grants are being served
-  assign urgent_open = eligible_urgent_q & ~pending_q;
-  assign min_open = eligible_min_q & ~pending_q;
-  assign dwrr_open = eligible_dwrr_q & ~pending_q & ~visited_q;
-  assign urgent_pick = pick_after(urgent_open, urgent_pointer_q);
-  assign min_pick = pick_after(min_open, min_pointer_q);
-  assign dwrr_pick = pick_after(dwrr_open, dwrr_pointer_q);
-  assign decide = !offer_q || grant_ready_i;
-
-  always_comb begin
-    grant_now      = 1'b0;
-    grant_slot_d   = dwrr_pick;
-    grant_class_d  = CLASS_DWRR;
-    grant_budget_d = visit_budget_q[dwrr_pick];
-    visit_add      = '0;
-    if (decide) begin
-      if (urgent_open != '0) begin
-        grant_now      = 1'b1;
-        grant_slot_d   = urgent_pick;
-        grant_class_d  = CLASS_URGENT;
-        grant_budget_d = urgent_budget_q[urgent_pick];
-      end else if (min_open != '0) begin
-        grant_now      = 1'b1;
-        grant_slot_d   = min_pick;
-        grant_class_d  = CLASS_MIN;
-        grant_budget_d = min_budget_q[min_pick];
-      end else if (dwrr_open != '0) begin
-        // every visit adds the quantum, and the grant spends the whole deficit
-        visit_add[dwrr_pick] = 1'b1;
-        grant_now = fits_visit_q[dwrr_pick];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offer_q          <= 1'b0;
-      pending_q        <= '0;
-      visited_q        <= '0;
+      lane_turn_q      <= '0;
       urgent_pointer_q <= SlotAddrW'(NumSlots - 1);
       min_pointer_q    <= SlotAddrW'(NumSlots - 1);
-      dwrr_pointer_q   <= SlotAddrW'(NumSlots - 1);
-      grant_slot_q     <= '0;
-      grant_class_q    <= CLASS_DWRR;
-      grant_budget_o   <= '0;
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        pending_class_q[s]  <= CLASS_DWRR;
-        pending_budget_q[s] <= '0;
-      end
+      dwrr_pointer_q   <= '0;
     end else begin
-      if (grant_now) begin
-        offer_q        <= 1'b1;
-        grant_slot_q   <= grant_slot_d;
-        grant_class_q  <= grant_class_d;
-        grant_budget_o <= grant_budget_d;
-      end else if (grant_ready_i) begin
-        offer_q <= 1'b0;
-      end
-
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (grant_now && grant_slot_d == SlotAddrW'(s)) begin
-          pending_q[s]        <= 1'b1;
-          pending_class_q[s]  <= grant_class_d;
-          pending_budget_q[s] <= grant_budget_d;
-        end else if (served_here[s]) begin
-          pending_q[s] <= 1'b0;
+        logic chosen;
+        chosen = choose && choice_slot == SlotAddrW'(s);
+
+        quantum_q[s] <= QuantumW'(ring_cfg_i[s].weight) * QuantumW'(quantum_i);
+        min_cap_q[s] <= (ring_cfg_i[s].min_rate >= 16'd4096) ? MinCap : $signed(
+            {ring_cfg_i[s].min_rate, 4'd0}
+        );
+
+        if (ring_clear_i[s]) begin
+          credit_q[s] <= $signed((33'd1 << ring_cfg_i[s].size_log2) - 33'd64);
+        end else if (chosen) begin
+          credit_q[s] <= credit_take[s];
+        end else begin
+          credit_q[s] <= credit_keep[s];
+        end
+
+        urgent_bucket_q[s] <= (chosen && choice_class == CLASS_URGENT) ? urgent_take[s] :
+            urgent_keep[s];
+        min_bucket_q[s] <= chosen ? min_take[s] : min_keep[s];
+
+        // an empty ring loses its deficit, and guaranteed service does not spend it
+        if (!slot_data[s] || s == Request) begin
+          deficit_q[s] <= '0;
+        end else if (visit && choice_slot == SlotAddrW'(s)) begin
+          deficit_q[s] <= chosen ? deficit_spend[s] : deficit_visit[s];
+        end else if (chosen && choice_class != CLASS_MIN) begin
+          deficit_q[s] <= deficit_take[s];
         end
       end
 
-      if (grant_now && grant_class_d == CLASS_URGENT) begin
-        urgent_pointer_q <= grant_slot_d;
+      for (int unsigned r = 0; r < NumRings; r++) begin
+        if (choose && choice_slot == SlotAddrW'(r)) begin
+          lane_turn_q[r] <= !slot_lane[r];
+        end
       end
-      if (grant_now && grant_class_d == CLASS_MIN) begin
-        min_pointer_q <= grant_slot_d;
+      if (choose && choice_class == CLASS_URGENT) begin
+        urgent_pointer_q <= choice_slot;
       end
-      if (visit_add != '0) begin
-        dwrr_pointer_q <= dwrr_pick;
+      if (choose && choice_class == CLASS_MIN) begin
+        min_pointer_q <= choice_slot;
       end
-      visited_q <= visit_add;
+      if (visit) begin
+        dwrr_pointer_q <= visit_pick;
+      end
     end
   end
 
-  assign grant_valid_o = offer_q;
-
-  always_comb begin
-    grant_ring_o = '0;
-    grant_ring_o[SlotAddrW-1:0] = grant_slot_q;
-    if (grant_slot_q == SlotAddrW'(Request)) begin
-      grant_ring_o = RingW'(RequestRing);
+  // pop port, held for the other flits of a record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_valid_q  <= 1'b0;
+      pop_ring_q   <= '0;
+      pop_lane_q   <= 1'b0;
+      flits_left_q <= '0;
+      hold_slot_q  <= '0;
+      pop_sop_o    <= 1'b0;
+      pop_bytes_o  <= '0;
+    end else begin
+      pop_valid_q <= choose || continue_pop;
+      if (choose) begin
+        pop_ring_q   <= (choice_slot == SlotAddrW'(Request)) ? RingW'(RequestRing) :
+            RingW'(32'(choice_slot));
+        pop_lane_q <= slot_lane[choice_slot];
+        flits_left_q <= slot_flits[choice_slot];
+        hold_slot_q <= choice_slot;
+        pop_sop_o <= 1'b1;
+        pop_bytes_o <= slot_head[choice_slot];
+      end else if (continue_pop) begin
+        flits_left_q <= flits_left_q - FlitsW'(1);
+        pop_sop_o    <= 1'b0;
+      end else if (!slot_live[hold_slot_q]) begin
+        // a ring stopped in mid-record has its queues flushed
+        flits_left_q <= '0;
+      end
     end
   end
-  assign grant_urgent_o = grant_class_q == CLASS_URGENT;
+
+  assign pop_valid_o = pop_valid_q;
+  assign pop_ring_o  = pop_ring_q;
+  assign pop_lane_o  = pop_lane_q;
 
 `ifndef SYNTHESIS
-  grant_stable_a :
+  one_class_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(choose && continue_pop));
+
+  chosen_ring_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_valid_o && !grant_ready_i |=> grant_valid_o && $stable(
-      grant_ring_o
-  ) && $stable(
-      grant_urgent_o
-  ) && $stable(
-      grant_budget_o
-  ));
+      choose |-> slot_avail[choice_slot] && ring_active_i[choice_slot]);
 
-  one_grant_offered_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_now |-> !offer_q || grant_ready_i);
-
-  one_grant_per_ring_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_now |-> !pending_q[grant_slot_d]);
-
-  served_ring_pending_a :
+  credit_never_short_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      served_valid_i |-> pending_q[served_slot]
-      && served_urgent_i == (pending_class_q[served_slot] == CLASS_URGENT));
+      choose |-> credit_q[choice_slot] >= charge[choice_slot]);
 
-  served_not_offered_a :
+  record_bytes_sane_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      served_valid_i && offer_q |-> served_slot != grant_slot_q || grant_ready_i);
+      choose |-> slot_head[choice_slot] >= BytesW'(RecordHeaderBytes)
+      && slot_head[choice_slot][2:0] == 3'd0);
 
-  served_within_budget_a :
+  request_one_flit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      served_valid_i |-> served_bytes_i <= pending_budget_q[served_slot]);
+      choose && choice_slot == SlotAddrW'(Request) |-> slot_flits[Request] == '0);
 
-  served_ring_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      served_valid_i |-> 32'(served_ring_i) < NumRings || 32'(served_ring_i) == RequestRing);
+  continuation_in_record_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_q && !pop_sop_o |-> $past(
+      flits_left_q
+  ) != '0);
 
   for (genvar s = 0; s < NumSlots; s++) begin : gen_slot_checks
     urgent_bucket_bounds_a :
@@ -438,6 +433,9 @@ module hfh_sched #(
     deficit_bounds_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         deficit_q[s] <= DeficitMax && deficit_q[s] >= DeficitFloor);
+
+    credit_not_negative_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q[s] >= 0);
   end
 `endif
 

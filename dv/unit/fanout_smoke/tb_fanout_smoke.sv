@@ -7,7 +7,6 @@ module tb_fanout_smoke;
   localparam int NumRings = CFG.num_rings;
   localparam int NumChannels = CFG.num_channels;
   localparam int Capacity = CFG.queue_beats;
-  localparam int PacketFlits = CFG.queue_beats / 2;
   localparam int LaneChannels = NumChannels / 2;
   localparam int RandomRounds = 40;
   localparam int WatchdogCycles = 200000;
@@ -85,6 +84,7 @@ module tb_fanout_smoke;
     logic [63:0]  expected;
     logic [7:0]   epoch;
     model_state_e state;
+    int           reserved;
     int           consumed;
   } model_contig_t;
 
@@ -204,11 +204,11 @@ module tb_fanout_smoke;
         now = state.known ? state.state : MODEL_IDLE;
         same_epoch = state.known && state.epoch == item.epoch;
         packet_more = in_packet && !item.first_in_packet && same_epoch
-            && (now == MODEL_PACKET || now == MODEL_PACKET_DROP);
+            && item.position == state.expected && (now == MODEL_PACKET || now == MODEL_PACKET_DROP);
         snapshot_more = snapshot_item && same_epoch && (now == MODEL_SNAP || now == MODEL_SNAP_DROP);
         orphan = in_packet && !item.first_in_packet && !packet_more;
         size_ok = record_size(item) <= limit[ring];
-        open_left = (now == MODEL_PACKET && !packet_more) ? PacketFlits - state.consumed : 0;
+        open_left = (now == MODEL_PACKET && !packet_more) ? state.reserved - state.consumed : 0;
         admit = 1'b0;
 
         if (!subscribed) begin
@@ -228,17 +228,18 @@ module tb_fanout_smoke;
         end else if (packet_more) begin
           if (now == MODEL_PACKET) begin
             int sum = state.consumed + flits;
-            int over = sum > PacketFlits ? sum - PacketFlits : 0;
+            int over = sum > state.reserved ? sum - state.reserved : 0;
             if (alloc[ring][lane] + over <= Capacity && size_ok) begin
               admit = 1'b1;
               alloc[ring][lane] += over;
-              state.consumed = sum > PacketFlits ? PacketFlits : sum;
+              state.consumed = sum;
+              if (over != 0) state.reserved = sum;
               if (item.last_in_packet) begin
-                alloc[ring][lane] -= PacketFlits - state.consumed;
+                alloc[ring][lane] -= state.reserved - state.consumed;
                 state.state = MODEL_IDLE;
               end
             end else begin
-              alloc[ring][lane] -= PacketFlits - state.consumed;
+              alloc[ring][lane] -= state.reserved - state.consumed;
               state.state = item.last_in_packet ? MODEL_IDLE : MODEL_PACKET_DROP;
             end
           end else begin
@@ -248,13 +249,16 @@ module tb_fanout_smoke;
           alloc[ring][lane] -= open_left;
           state.state = item.last_in_packet ? MODEL_IDLE : MODEL_PACKET_DROP;
         end else begin
-          int need = (new_packet && flits < PacketFlits) ? PacketFlits : flits;
+          int bound = int'(item.packet_flits);
+          int need = (new_packet && flits < bound) ? bound : flits;
           alloc[ring][lane] -= open_left;
-          admit = alloc[ring][lane] + need <= Capacity && size_ok;
+          admit = alloc[ring][lane] + need <= Capacity && size_ok &&
+              (!new_packet || bound * 64 + 32 <= limit[ring]);
           if (admit) alloc[ring][lane] += need;
           if (new_packet) begin
             state.state = admit ? MODEL_PACKET : MODEL_PACKET_DROP;
-            state.consumed = flits < PacketFlits ? flits : PacketFlits;
+            state.consumed = flits;
+            state.reserved = need;
           end else if (item.kind == KIND_SNAP_BEGIN) begin
             state.state = admit ? MODEL_SNAP : MODEL_SNAP_DROP;
           end else begin
@@ -375,7 +379,8 @@ module tb_fanout_smoke;
   } source_t;
 
   class traffic;
-    source_t source[NumChannels];
+    source_t source        [NumChannels];
+    int      packet_lengths[NumChannels] [$];
 
     function new();
       foreach (source[channel]) begin
@@ -412,11 +417,12 @@ module tb_fanout_smoke;
       return item;
     endfunction
 
-    static function hfh_item_t make_packet_message(input int channel, input logic [63:0] packet,
-                                                   input int index, input int count,
-                                                   input int length, input logic [7:0] epoch);
+    static function hfh_item_t make_packet_message(
+        input int channel, input logic [63:0] packet, input int index, input int count,
+        input int length, input logic [7:0] epoch, input int bound);
       hfh_item_t item = make_item(KIND_MESSAGE, channel, packet, length, epoch);
       item.packet_mode = 1'b1;
+      item.packet_flits = (index == 0) ? PacketFlitsW'(bound > 255 ? 255 : bound) : '0;
       item.index = IndexW'(index);
       item.first_in_packet = index == 0;
       item.last_in_packet = index == count - 1;
@@ -450,8 +456,15 @@ module tb_fanout_smoke;
         state.snapshot_left = $urandom_range(0, 6);
       end else if (state.in_packet && pick >= 3) begin
         state.index++;
-        item = make_packet_message(channel, state.packet, state.index, state.count, random_length(),
-                                   state.epoch);
+        item = make_packet_message(
+            channel,
+            state.packet,
+            state.index,
+            state.count,
+            packet_lengths[channel][state.index],
+            state.epoch,
+            0
+        );
         if (state.index == state.count - 1) state.in_packet = 1'b0;
       end else if (pick < 70) begin
         if (state.packet_mode) begin
@@ -460,8 +473,25 @@ module tb_fanout_smoke;
           state.index = 0;
           state.count = $urandom_range(1, 5);
           state.next++;
-          item = make_packet_message(channel, state.packet, 0, state.count, random_length(),
-                                     state.epoch);
+          begin
+            int bound = $urandom_range(0, 2);
+            packet_lengths[channel].delete();
+            for (int k = 0; k < state.count; k++) begin
+              int length = random_length();
+              int flits = (length + 63) / 64;
+              packet_lengths[channel].push_back(length);
+              bound += (flits == 0) ? 1 : flits;
+            end
+            item = make_packet_message(
+                channel,
+                state.packet,
+                0,
+                state.count,
+                packet_lengths[channel][0],
+                state.epoch,
+                bound
+            );
+          end
           if (state.count == 1) state.in_packet = 1'b0;
         end else begin
           item = make_item(KIND_MESSAGE, channel, state.next, random_length(), state.epoch);
@@ -728,7 +758,7 @@ module tb_fanout_smoke;
   task automatic set_ring_size(input int ring, input int size_log2);
     @(negedge clk);
     ring_size_log2[ring] = 5'(size_log2);
-    model.limit[ring] = (1 << size_log2) - 64;
+    model.limit[ring] = (1 << (size_log2 - 1)) - 32;
     repeat (2) @(negedge clk);
   endtask
 
@@ -768,9 +798,9 @@ module tb_fanout_smoke;
   endtask
 
   task automatic send_packet(input int channel, input int packet, input int first, input int count,
-                             input int total);
+                             input int total, input int bound);
     for (int index = first; index < first + count; index++) begin
-      send(0, traffic::make_packet_message(channel, 64'(packet), index, total, 30, 8'd4));
+      send(0, traffic::make_packet_message(channel, 64'(packet), index, total, 30, 8'd4, bound));
     end
   endtask
 
@@ -796,7 +826,7 @@ module tb_fanout_smoke;
     for (int ring = 0; ring < NumRings; ring++) begin
       ring_enable[ring] = 1'b1;
       ring_size_log2[ring] = 5'd20;
-      model.limit[ring] = (1 << 20) - 64;
+      model.limit[ring] = (1 << 19) - 32;
     end
     for (int ring = 0; ring < NumRings; ring++) begin
       seen_drops[ring][0] = 0;
@@ -855,18 +885,18 @@ module tb_fanout_smoke;
     // packet mode, a whole packet is dropped for ring 2 and later named by a gap record
     subscribe(6, 16'b0101);
     subscribe(5, 16'b0100);
-    send_messages(0, 5, 0, 9, 512, 8'd3);
-    send_packet(6, 500, 0, 4, 4);
+    send_messages(0, 5, 0, 15, 512, 8'd3);
+    send_packet(6, 500, 0, 4, 4, 12);
     settle();
     check_status();
     if (seen_drops[2][0] != 4 || seen_drops[0][0] != 0 || queue_items[0][0] != 8'd4) begin
       fail("packet 500 was not dropped whole for ring 2 and kept whole for ring 0");
     end
     drain_all();
-    send_packet(6, 501, 0, 1, 3);
-    send_messages(0, 5, 9, 8, 512, 8'd3);
-    send_messages(0, 5, 17, 1, 30, 8'd3);
-    send_packet(6, 501, 1, 2, 3);
+    send_packet(6, 501, 0, 1, 3, 3);
+    send_messages(0, 5, 15, 15, 512, 8'd3);
+    send_messages(0, 5, 30, 1, 384, 8'd3);
+    send_packet(6, 501, 1, 2, 3, 3);
     settle();
     check_status();
     if (seen_drops[2][0] != 5) fail("the reservation of packet 501 did not hold");
@@ -896,12 +926,12 @@ module tb_fanout_smoke;
     drain_all();
     $display("ring disable: pass");
 
-    // a record must also fit the ring size less 64 bytes
+    // a record must also be at most half the ring size less 32 bytes
     if (NumRings > 3) begin
       subscribe(2, 16'b1001);
       set_ring_size(3, 12);
-      send_messages(0, 2, 300, 1, 4008, 8'd6);
-      send_messages(0, 2, 301, 1, 4009, 8'd6);
+      send_messages(0, 2, 300, 1, 1992, 8'd6);
+      send_messages(0, 2, 301, 1, 1993, 8'd6);
       settle();
       check_status();
       if (seen_drops[3][0] != 1 || seen_drops[0][0] != 0) fail("ring size limit not applied");

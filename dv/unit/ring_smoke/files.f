@@ -1,5 +1,7 @@
 rtl/hfh_pkg.sv
 rtl/hfh_ram_1r1w.sv
+rtl/hfh_sched.sv
+rtl/hfh_ring_pkg.sv
 rtl/hfh_ring_space.sv
 rtl/hfh_ring_pop.sv
 rtl/hfh_ring_format.sv

@@ -9,7 +9,7 @@ module tb_ring_smoke;
   localparam int Lanes = 2;
   localparam longint Watchdog = 150000;
   localparam int SlotLimit = 256;
-  localparam int BeatLimit = 256;
+  localparam int BeatLimit = 512;
 
   // clock, reset, cycle count, tick
   logic   clk = 1'b0;
@@ -38,33 +38,40 @@ module tb_ring_smoke;
     $fatal(1, message);
   endfunction
 
-  // DUT
+  // DUT, hfh_sched and hfh_ring behind a queue model of hfh_fanout
   hfh_ring_cfg_t             ring_cfg             [    Rings];
   logic          [     31:0] read_pointer         [    Rings];
   logic                      quiesce = 1'b0;
   logic                      irq_clear            [    Rings];
-  logic                      grant_valid = 1'b0;
-  logic          [RingW-1:0] grant_ring = '0;
-  logic                      grant_urgent = 1'b0;
-  logic          [     16:0] grant_budget = '0;
-  logic                      grant_ready;
-  logic                      served_valid;
-  logic          [RingW-1:0] served_ring;
-  logic          [     16:0] served_bytes;
-  logic                      served_urgent;
   logic                      pop_valid;
   logic          [RingW-1:0] pop_ring;
   logic                      pop_lane;
+  logic                      pop_sop;
+  logic          [     16:0] pop_bytes;
   logic                      pop_flit_valid;
   hfh_flit_t                 pop_flit;
   logic          [      7:0] queue_items          [DataRings] [Lanes];
   logic          [     16:0] queue_head_bytes     [DataRings] [Lanes];
+  logic                      queue_next_valid     [DataRings] [Lanes];
+  logic          [     16:0] queue_next_bytes     [DataRings] [Lanes];
+  logic                      sched_present        [DataRings] [Lanes];
+  logic                      sched_more           [DataRings] [Lanes];
+  logic                      queue_urgent         [DataRings];
   logic                      request_valid = 1'b0;
   hfh_flit_t                 request_flit = '0;
   logic                      request_ready;
+  logic          [     16:0] request_bytes;
+  logic                      request_next_valid;
+  logic          [     16:0] request_next_bytes;
+  logic                      hold;
+  logic                      ring_room            [    Rings];
+  logic          [     31:0] space_return         [    Rings];
+  logic                      ring_active          [    Rings];
+  logic                      ring_clear           [    Rings];
   hfh_axi_req_t              axi_req;
   hfh_axi_rsp_t              axi_rsp;
   logic                      irq                  [    Rings];
+  logic                      irq_status           [    Rings];
   logic                      space_ok             [    Rings];
   logic                      request_pending;
   logic                      idle;
@@ -77,50 +84,82 @@ module tb_ring_smoke;
   logic                      error                [    Rings];
   logic          [      1:0] error_status         [    Rings];
 
+  hfh_sched #(
+      .CFG(CFG)
+  ) u_sched (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .tick_i              (tick),
+      .ring_cfg_i          (ring_cfg),
+      .quantum_i           (16'd256),
+      .urgent_rate_i       (16'd4096),
+      .queue_present_i     (sched_present),
+      .queue_more_i        (sched_more),
+      .queue_head_bytes_i  (queue_head_bytes),
+      .queue_next_valid_i  (queue_next_valid),
+      .queue_next_bytes_i  (queue_next_bytes),
+      .queue_urgent_i      (queue_urgent),
+      .request_pending_i   (request_pending),
+      .request_bytes_i     (request_bytes),
+      .request_next_valid_i(request_next_valid),
+      .request_next_bytes_i(request_next_bytes),
+      .ring_active_i       (ring_active),
+      .ring_clear_i        (ring_clear),
+      .ring_room_i         (ring_room),
+      .space_return_i      (space_return),
+      .hold_i              (hold),
+      .pop_valid_o         (pop_valid),
+      .pop_ring_o          (pop_ring),
+      .pop_lane_o          (pop_lane),
+      .pop_sop_o           (pop_sop),
+      .pop_bytes_o         (pop_bytes)
+  );
+
   hfh_ring #(
       .CFG(CFG)
   ) dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .ring_cfg_i         (ring_cfg),
-      .read_pointer_i     (read_pointer),
-      .quiesce_i          (quiesce),
-      .tick_i             (tick),
-      .time_i             (64'(cycle)),
-      .irq_clear_i        (irq_clear),
-      .grant_valid_i      (grant_valid),
-      .grant_ring_i       (grant_ring),
-      .grant_urgent_i     (grant_urgent),
-      .grant_budget_i     (grant_budget),
-      .grant_ready_o      (grant_ready),
-      .served_valid_o     (served_valid),
-      .served_ring_o      (served_ring),
-      .served_bytes_o     (served_bytes),
-      .served_urgent_o    (served_urgent),
-      .pop_valid_o        (pop_valid),
-      .pop_ring_o         (pop_ring),
-      .pop_lane_o         (pop_lane),
-      .pop_flit_valid_i   (pop_flit_valid),
-      .pop_flit_i         (pop_flit),
-      .queue_items_i      (queue_items),
-      .queue_head_bytes_i (queue_head_bytes),
-      .request_valid_i    (request_valid),
-      .request_flit_i     (request_flit),
-      .request_ready_o    (request_ready),
-      .m_axi_o            (axi_req),
-      .m_axi_i            (axi_rsp),
-      .irq_o              (irq),
-      .space_ok_o         (space_ok),
-      .request_pending_o  (request_pending),
-      .idle_o             (idle),
-      .active_o           (active),
-      .write_pointer_o    (write_pointer),
-      .published_pointer_o(published_pointer),
-      .publish_o          (publish),
-      .record_o           (record),
-      .record_bytes_o     (record_bytes_count),
-      .error_o            (error),
-      .error_status_o     (error_status)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .ring_cfg_i          (ring_cfg),
+      .read_pointer_i      (read_pointer),
+      .quiesce_i           (quiesce),
+      .tick_i              (tick),
+      .time_i              (64'(cycle)),
+      .irq_clear_i         (irq_clear),
+      .pop_valid_i         (pop_valid),
+      .pop_ring_i          (pop_ring),
+      .pop_sop_i           (pop_sop),
+      .pop_bytes_i         (pop_bytes),
+      .pop_flit_valid_i    (pop_flit_valid),
+      .pop_flit_i          (pop_flit),
+      .queue_items_i       (queue_items),
+      .queue_head_bytes_i  (queue_head_bytes),
+      .request_valid_i     (request_valid),
+      .request_flit_i      (request_flit),
+      .request_ready_o     (request_ready),
+      .m_axi_o             (axi_req),
+      .m_axi_i             (axi_rsp),
+      .irq_o               (irq),
+      .irq_status_o        (irq_status),
+      .space_ok_o          (space_ok),
+      .request_pending_o   (request_pending),
+      .request_bytes_o     (request_bytes),
+      .request_next_valid_o(request_next_valid),
+      .request_next_bytes_o(request_next_bytes),
+      .hold_o              (hold),
+      .ring_room_o         (ring_room),
+      .space_return_o      (space_return),
+      .ring_active_o       (ring_active),
+      .ring_clear_o        (ring_clear),
+      .idle_o              (idle),
+      .active_o            (active),
+      .write_pointer_o     (write_pointer),
+      .published_pointer_o (published_pointer),
+      .publish_o           (publish),
+      .record_o            (record),
+      .record_bytes_o      (record_bytes_count),
+      .error_o             (error),
+      .error_status_o      (error_status)
   );
 
   function automatic int ring_index(input int id);
@@ -285,15 +324,13 @@ module tb_ring_smoke;
     int           end_offset;
   endclass
 
-  smoke_segment segments          [Rings] [$];
-  longint       model_write       [Rings];
-  int           markers           [Rings];
-  int           exact_ends        [Rings];
-  int           records_modeled   [Rings];
-  smoke_item    latency_pending   [Rings] [$];
-  int           latencies         [    $];
-  longint       grant_popped;
-  int           grant_popped_ring;
+  smoke_segment segments       [Rings] [$];
+  longint       model_write    [Rings];
+  int           markers        [Rings];
+  int           exact_ends     [Rings];
+  int           records_modeled[Rings];
+  smoke_item    latency_pending[Rings] [$];
+  int           latencies      [    $];
 
   function automatic void model_append(input int r, input smoke_item it);
     smoke_segment segment;
@@ -341,10 +378,12 @@ module tb_ring_smoke;
         for (int l = 0; l < Lanes; l++) begin
           queue_items[r][l]      <= '0;
           queue_head_bytes[r][l] <= '0;
+          queue_next_valid[r][l] <= 1'b0;
+          queue_next_bytes[r][l] <= '0;
         end
       end
     end else begin
-      if (pop_valid) begin
+      if (pop_valid && pop_ring != RingW'(RequestRing)) begin
         int        r;
         int        l;
         smoke_item it;
@@ -358,9 +397,10 @@ module tb_ring_smoke;
           it.pop_cycle = cycle;
           model_append(r, it);
           latency_pending[r].push_back(it);
-          if (r == grant_popped_ring) grant_popped += longint'(it.record_bytes());
+          if (pop_sop != 1'b1 || pop_bytes != 17'(it.record_bytes())) fail("pop start or bytes");
         end
         lane_flit[r][l]++;
+        if (!f.sop && pop_sop) fail("pop start in the middle of a record");
         if (f.eop) it.last_pop_cycle = cycle;
         if (f.eop) begin
           void'(lane_items[r][l].pop_front());
@@ -378,6 +418,9 @@ module tb_ring_smoke;
           queue_items[r][l] <= 8'((lane_items[r][l].size() > 255) ? 255 : lane_items[r][l].size());
           queue_head_bytes[r][l] <= (lane_items[r][l].size() == 0) ? '0
               : 17'(lane_items[r][l][0].record_bytes());
+          queue_next_valid[r][l] <= lane_items[r][l].size() > 1;
+          queue_next_bytes[r][l] <= (lane_items[r][l].size() > 1) ?
+              17'(lane_items[r][l][1].record_bytes()) : '0;
         end
       end
     end
@@ -456,6 +499,7 @@ module tb_ring_smoke;
   longint            occupancy_sum = 0;
   longint            occupancy_cycles = 0;
   int                aw_ready_percent = 80;
+  int                host_bursts = 1 << 20;
   int                w_ready_percent = 80;
   int                latency_low = 20;
   int                latency_high = 200;
@@ -695,7 +739,9 @@ module tb_ring_smoke;
       axi_rsp.b_valid <= response_valid;
       axi_rsp.b.id <= AxiIdW'(response_current.id);
       axi_rsp.b.resp <= response_current.code;
-      axi_rsp.aw_ready <= $urandom_range(0, 99) < aw_ready_percent;
+      axi_rsp.aw_ready <= $urandom_range(
+          0, 99
+      ) < aw_ready_percent && outstanding_bursts < host_bursts;
       axi_rsp.w_ready <= $urandom_range(0, 99) < w_ready_percent;
 
       // host consumes up to each published pointer
@@ -708,23 +754,20 @@ module tb_ring_smoke;
     end
   end
 
-  // grant driver, round robin over rings with items and host space
-  bit   grant_enable        [Rings];
-  bit   scheduler_on = 1'b0;
-  logic grant_fired = 1'b0;
-  int   grant_turn = 0;
-  int   served_count = 0;
-  typedef struct {
-    int ring;
-    int bytes;
-    bit urgent;
-  } served_t;
-  served_t served_log[$];
+  // the scheduler sees the queues of enabled rings while the scenario lets it run
+  bit grant_enable[Rings];
+  bit scheduler_on = 1'b0;
 
-  always @(posedge clk) begin
-    grant_fired <= rst_n && grant_valid && grant_ready;
-    if (rst_n && served_valid) begin
-      served_log.push_back('{int'(served_ring), int'(served_bytes), served_urgent});
+  always_comb begin
+    for (int r = 0; r < DataRings; r++) begin
+      queue_urgent[r] = 1'b0;
+      for (int l = 0; l < Lanes; l++) begin
+        sched_present[r][l] = scheduler_on && grant_enable[r] && queue_items[r][l] != '0;
+        sched_more[r][l] = scheduler_on && grant_enable[r] && queue_items[r][l] > 8'd1;
+        foreach (lane_items[r][l][k]) begin
+          if (lane_items[r][l][k].urgent) queue_urgent[r] = 1'b1;
+        end
+      end
     end
   end
 
@@ -735,50 +778,6 @@ module tb_ring_smoke;
     end
     return 1'b0;
   endfunction
-
-  task automatic run_grants();
-    forever begin
-      int      pick;
-      int      budget;
-      bit      urgent;
-      served_t report;
-      @(negedge clk);
-      pick = -1;
-      if (scheduler_on) begin
-        for (int k = 0; k < Rings; k++) begin
-          int r;
-          r = (grant_turn + k) % Rings;
-          if (pick < 0 && grant_enable[r] && ring_has_items(r) && space_ok[r]) pick = r;
-        end
-      end
-      if (pick >= 0) begin
-        grant_turn = (pick + 1) % Rings;
-        budget = ($urandom_range(0, 3) == 0) ? $urandom_range(64, 600) : 4096;
-        urgent = 1'($urandom);
-        grant_popped = 0;
-        grant_popped_ring = pick;
-        grant_valid = 1'b1;
-        grant_ring = RingW'(ring_id(pick));
-        grant_budget = 17'(budget);
-        grant_urgent = urgent;
-        do @(negedge clk); while (!grant_fired);
-        grant_valid = 1'b0;
-        while (served_log.size() == 0) @(negedge clk);
-        report = served_log.pop_front();
-        served_count++;
-        if (report.ring != ring_id(pick) || report.urgent != urgent)
-          fail("served report names another grant");
-        if (report.bytes > budget) fail("served bytes above the budget");
-        if (pick == RequestIndex) begin
-          request_bytes_served += longint'(report.bytes);
-        end else if (longint'(report.bytes) != grant_popped) begin
-          fail($sformatf("ring %0d served %0d bytes, popped %0d", pick, report.bytes, grant_popped
-               ));
-        end
-        grant_popped_ring = -1;
-      end
-    end
-  endtask
 
   // scenario helpers
   task automatic configure(input int r, input hfh_ring_mode_e mode, input int size_log2,
@@ -912,20 +911,15 @@ module tb_ring_smoke;
     for (int r = 0; r < DataRings; r++) begin
       for (int l = 0; l < Lanes; l++) lane_flit[r][l] = 0;
     end
-    grant_popped_ring = -1;
 
     // reset, with every ready and valid output low
     repeat (6) begin
       @(negedge clk);
-      if (axi_req.aw_valid || axi_req.w_valid || axi_req.b_ready || grant_ready || request_ready ||
-          served_valid || pop_valid) begin
+      if (axi_req.aw_valid || axi_req.w_valid || axi_req.b_ready || request_ready || pop_valid) begin
         fail("an output is active in reset");
       end
     end
     rst_n = 1'b1;
-    fork
-      run_grants();
-    join_none
     scheduler_on = 1'b1;
 
     // an exact ring end, a forced wrap marker, then records of every kind on both lanes
@@ -954,7 +948,6 @@ module tb_ring_smoke;
     wait_settled(0, 20000);
     wait_settled(1, 20000);
     wait_settled(RequestIndex, 20000);
-    if (request_bytes_served != request_bytes_offered) fail("request ring served bytes");
     if (!irq[0]) fail("ring 0 interrupt not raised by its writebacks");
     @(negedge clk);
     irq_clear[0] = 1'b1;
@@ -1046,36 +1039,45 @@ module tb_ring_smoke;
              latencies.size(), latency_min, latency_max);
     if (latencies.size() != 30 || latency_max > 4) fail("latency above 4 cycles");
 
-    // sustained rate at 1 us write latency, four-beat bursts
+    // sustained rate at 1 us write latency, four-beat bursts, first with a host that accepts
+    // 64 bursts, then with no limit but the block's own
     tick_period  = 320;
     latency_low  = 320;
     latency_high = 320;
-    for (int r = 0; r < DataRings; r++) restart(r, RING_LOW_LATENCY, 20, 40, 1, 0);
-    start = cycle;
-    window_bytes = 0;
-    peak_beats = 0;
-    while (cycle - start < 9000) begin
-      @(negedge clk);
-      for (int r = 0; r < DataRings; r++) begin
-        for (int l = 0; l < Lanes; l++) begin
-          if (lane_items[r][l].size() < 3)
-            lane_items[r][l].push_back(make_item(r, KIND_MESSAGE, 1000, 1'b0));
+    for (int pass = 0; pass < 2; pass++) begin
+      real rate;
+      host_bursts = (pass == 0) ? 64 : (1 << 20);
+      for (int r = 0; r < DataRings; r++) restart(r, RING_LOW_LATENCY, 20, 40, 1, 0);
+      start = cycle;
+      window_bytes = 0;
+      peak_beats = 0;
+      while (cycle - start < 9000) begin
+        @(negedge clk);
+        for (int r = 0; r < DataRings; r++) begin
+          for (int l = 0; l < Lanes; l++) begin
+            if (lane_items[r][l].size() < 3)
+              lane_items[r][l].push_back(make_item(r, KIND_MESSAGE, 1000, 1'b0));
+          end
+        end
+        if (cycle - start == 3000) begin
+          window_bytes = data_bytes_written;
+          occupancy_on = 1'b1;
+          occupancy_sum = 0;
+          occupancy_cycles = 0;
         end
       end
-      if (cycle - start == 3000) begin
-        window_bytes = data_bytes_written;
-        occupancy_on = 1'b1;
-      end
+      window_bytes = data_bytes_written - window_bytes;
+      occupancy_on = 1'b0;
+      rate = real'(window_bytes) / 6000.0;
+      $display(
+          "rate, host limit %0d bursts: %0d bytes in 6000 cycles, %0.2f bytes per cycle (%0.1f Gb/s), %0.1f beats outstanding on average, peak %0d",
+          (pass == 0) ? 64 : SlotLimit, window_bytes, rate, rate * 8.0 * 0.32,
+          real'(occupancy_sum) / real'(occupancy_cycles), peak_beats);
+      // one cycle of turnaround per response leaves 64 x 256 bytes per 321 cycles
+      if (pass == 0 && rate < 0.99 * 64.0 * 256.0 / 321.0) fail("rate with 64 host bursts");
+      if (pass == 1 && (rate < 53.0 || peak_beats <= 256)) fail("unconstrained rate or window");
+      for (int r = 0; r < DataRings; r++) wait_settled(r, 20000);
     end
-    window_bytes = data_bytes_written - window_bytes;
-    occupancy_on = 1'b0;
-    $display(
-        "rate: %0d bytes in 6000 cycles, %0.2f bytes per cycle against 51.2, %0.1f of 256 beats outstanding on average",
-        window_bytes, real'(window_bytes) / 6000.0, real'(occupancy_sum) / real'(occupancy_cycles));
-    if (peak_beats != BeatLimit || real'(occupancy_sum) / real'(occupancy_cycles) < 0.97 * BeatLimit) begin
-      fail("the 256-beat write window is not kept full");
-    end
-    for (int r = 0; r < DataRings; r++) wait_settled(r, 20000);
 
     // quiesce
     quiesce = 1'b1;
@@ -1088,8 +1090,7 @@ module tb_ring_smoke;
       if (error[r]) fail("write error reported");
       if (segments[r].size() != 0) fail("records left unpublished");
     end
-    $display("%0d grants, %0d writebacks, %0d bytes of records and markers", served_count,
-             writebacks, data_bytes_written);
+    $display("%0d writebacks, %0d bytes of records and markers", writebacks, data_bytes_written);
     $display("TEST PASSED");
     $finish;
   end

@@ -1,0 +1,31 @@
+package hfh_ring_pkg;
+
+  // one group of record words, from hfh_ring_pop to hfh_ring_format
+  typedef struct packed {
+    logic                      marker;
+    logic                      request;
+    logic [hfh_pkg::RingW-1:0] ring;
+    logic                      sop;
+    logic                      eop;
+    logic [3:0]                words;
+    logic [31:0]               position;
+    logic [31:0]               end_position;
+    logic [1:0]                slot;
+    logic                      straddle;
+    logic [31:0]               jump;
+    logic [16:0]               bytes;
+  } hfh_ring_ctx_t;
+
+  // placement of a group, from hfh_ring_format to burst assembly and the tracker
+  typedef struct packed {
+    logic                      marker;
+    logic                      eop;
+    logic [hfh_pkg::RingW-1:0] ring;
+    logic [31:0]               position;
+    logic [31:0]               end_position;
+    logic [1:0]                slot;
+    logic                      straddle;
+    logic [31:0]               jump;
+  } hfh_ring_event_t;
+
+endpackage
