@@ -41,3 +41,11 @@ rtl/hfh_gap_timer.sv
 rtl/hfh_gap_drain.sv
 rtl/hfh_gap.sv
 rtl/hfh_delivery.sv
+rtl/hfh_seq_pkg.sv
+rtl/hfh_seq_piece.sv
+rtl/hfh_seq_control.sv
+rtl/hfh_seq_classify.sv
+rtl/hfh_seq_arb.sv
+rtl/hfh_seq_route.sv
+rtl/hfh_seq_core.sv
+rtl/hfh_seq.sv

@@ -1,0 +1,215 @@
+module hfh_seq_control
+  import hfh_pkg::*;
+  import hfh_seq_pkg::*;
+(
+    // the message fields of an event are judged in the classify stage
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hfh_seq_pkg::event_t                       event_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  hfh_seq_pkg::chan_state_t                  state_i,
+    input  hfh_seq_pkg::settings_t                    settings_i,
+    // profile, timeout, retries, reserve and cap are read by other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hfh_pkg::hfh_channel_cfg_t                 channel_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      [PositionW-1:0] mask_i,
+    input  logic                      [PositionW-1:0] first_sequence_i,
+    input  logic                      [    TickW-1:0] tick_count_i,
+    output hfh_seq_pkg::chan_state_t                  state_o,
+    output logic                      [          2:0] command_valid_o,
+    output hfh_pkg::hfh_gap_cmd_t                     command_o       [3],
+    output logic                                      recov_valid_o,
+    output hfh_pkg::hfh_recov_event_t                 recov_o,
+    output logic                                      stat_valid_o,
+    output hfh_pkg::hfh_seq_stat_t                    stat_o,
+    output logic                                      settings_write_o,
+    output hfh_seq_pkg::settings_t                    settings_o,
+    output logic                                      commit_done_o,
+    output logic                                      enable_lines_o,
+    output logic                                      emits_item_o,
+    output logic                                      emits_session_o
+);
+
+  localparam logic [PositionW-1:0] One = 1;
+
+  chan_state_t                 st;
+  chan_state_t                 ns;
+  logic        [PositionW-1:0] expected;
+  logic        [PositionW-1:0] high;
+  logic        [PositionW-1:0] after;
+
+  assign st       = state_i;
+  assign expected = st.expected;
+  assign high     = st.high;
+  assign after    = (st.gaps[0].last + One) & mask_i;
+
+  always_comb begin
+    ns              = st;
+    command_valid_o = '0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      command_o[k]         = '0;
+      command_o[k].channel = event_i.channel;
+      command_o[k].epoch   = st.epoch;
+      command_o[k].port    = event_i.source[0];
+    end
+    recov_valid_o    = 1'b0;
+    recov_o          = '0;
+    recov_o.channel  = event_i.channel;
+    recov_o.epoch    = st.epoch;
+    recov_o.session  = st.session;
+    stat_valid_o     = 1'b0;
+    stat_o           = '0;
+    stat_o.channel   = event_i.channel;
+    settings_write_o = 1'b0;
+    settings_o       = settings_i;
+    commit_done_o    = 1'b0;
+    enable_lines_o   = 1'b0;
+    emits_item_o     = 1'b0;
+    emits_session_o  = 1'b0;
+
+    case (event_i.kind)
+      EV_KICK: begin
+        if (st.synced && st.switching && !st.gaps[0].valid && !st.draining) begin
+          // the change itself: SESSION item, then the waiting runs are judged in the new session
+          ns.session         = st.pending;
+          ns.previous        = st.session;
+          ns.previous_valid  = 1'b1;
+          ns.epoch           = st.epoch + 8'd1;
+          ns.expected        = first_sequence_i & mask_i;
+          ns.high            = first_sequence_i & mask_i;
+          ns.gaps            = '0;
+          ns.hold            = 1'b0;
+          ns.switching       = 1'b0;
+          ns.pending         = '0;
+          ns.heartbeat_done  = 1'b0;
+          ns.waiting_ports   = '0;
+          ns.resume_ports    = st.waiting_ports;
+          emits_item_o       = 1'b1;
+          emits_session_o    = 1'b1;
+          command_valid_o[0] = 1'b1;
+          command_o[0].op    = GAP_TIMER_STOP;
+          command_o[0].slot  = SlotW'(SessionTimerSlot);
+          recov_valid_o      = 1'b1;
+          recov_o.kind       = RECOV_CANCEL;
+        end else if (st.synced && !st.draining && st.gaps[0].valid
+              && st.gaps[0].first == expected && st.gaps[0].state == GAP_LOST) begin
+          emits_item_o      = 1'b1;
+          ns.gaps           = remove_gap(st.gaps, 0);
+          ns.expected       = st.gaps[1].valid ? st.gaps[1].first : high;
+          ns.heartbeat_done = 1'b0;
+          if (ns.expected != after) begin
+            ns.draining           = 1'b1;
+            command_valid_o[0]    = 1'b1;
+            command_o[0].op       = GAP_DRAIN;
+            command_o[0].slot     = {1'b0, st.gaps[0].slot};
+            command_o[0].position = after;
+          end
+          command_valid_o[1] = 1'b1;
+          command_o[1].op    = GAP_TIMER_STOP;
+          command_o[1].slot  = {1'b0, st.gaps[0].slot};
+          recov_valid_o      = 1'b1;
+          recov_o.kind       = RECOV_CLOSED;
+          recov_o.slot       = st.gaps[0].slot;
+          recov_o.first      = st.gaps[0].first;
+          recov_o.last       = st.gaps[0].last;
+          stat_valid_o       = 1'b1;
+          stat_o.lost        = 1'b1;
+        end
+      end
+
+      EV_GAP: begin
+        if (event_i.gap_event.kind == GAP_EVENT_DRAINED) begin
+          if (st.draining && event_i.gap_event.position == ((expected - One) & mask_i)) begin
+            ns.draining = 1'b0;
+          end
+        end else if (event_i.gap_event.slot == SlotW'(SessionTimerSlot)) begin
+          if (st.hold && !st.switching) begin
+            ns = begin_switch(st);
+          end
+        end else begin
+          for (int unsigned i = 0; i < NumGaps; i++) begin
+            if (st.gaps[i].valid && {1'b0, st.gaps[i].slot} == event_i.gap_event.slot
+                  && st.gaps[i].state == GAP_WAITING
+                  && tick_count_i != st.gaps[i].start) begin
+              if (settings_i.recovery == RECOVER_NONE) begin
+                ns.gaps[i].state = GAP_LOST;
+              end else begin
+                ns.gaps[i].state = GAP_REQUESTED;
+                recov_valid_o    = 1'b1;
+                recov_o.kind     = RECOV_PENDING;
+                recov_o.slot     = st.gaps[i].slot;
+                recov_o.first    = st.gaps[i].first;
+                recov_o.last     = st.gaps[i].last;
+                recov_o.head     = i == 0;
+              end
+            end
+          end
+        end
+      end
+
+      EV_COMMIT: begin
+        settings_write_o        = 1'b1;
+        settings_o.enable       = channel_cfg_i.enable;
+        settings_o.arbitration  = channel_cfg_i.arbitration;
+        settings_o.recovery     = channel_cfg_i.recovery;
+        settings_o.gap_window   = channel_cfg_i.gap_window;
+        settings_o.line_timeout = channel_cfg_i.line_timeout;
+        commit_done_o           = 1'b1;
+        recov_valid_o           = 1'b1;
+        recov_o.kind            = RECOV_COMMIT;
+        if (!channel_cfg_i.enable || !settings_i.enable) begin
+          // a disable flushes the channel, an enable starts it unsynchronized
+          ns              = '0;
+          ns.resume_ports = st.waiting_ports | st.resume_ports;
+        end
+        if (!channel_cfg_i.enable && settings_i.enable) begin
+          command_valid_o[0] = 1'b1;
+          command_o[0].op    = GAP_DISCARD;
+          command_o[0].all   = 1'b1;
+          recov_o.kind       = RECOV_CANCEL;
+        end
+        enable_lines_o = channel_cfg_i.enable && !settings_i.enable;
+      end
+
+      EV_LINE_DOWN: begin
+        stat_valid_o     = 1'b1;
+        stat_o.line_down = 1'b1;
+        if (st.hold && !st.switching && event_i.line != st.hold_line) begin
+          ns = begin_switch(st);
+        end
+      end
+
+      EV_RECOV: begin
+        for (int unsigned i = 0; i < NumGaps; i++) begin
+          if (st.gaps[i].valid && st.gaps[i].slot == event_i.recov_cmd.slot) begin
+            case (event_i.recov_cmd.op)
+              RECOV_LOST: ns.gaps[i].state = GAP_LOST;
+              RECOV_SNAPSHOT_WAIT: ns.gaps[i].state = GAP_SNAP_WAIT;
+              default: begin
+              end
+            endcase
+          end
+        end
+        if (event_i.recov_cmd.op == RECOV_QUERY) begin
+          recov_valid_o           = 1'b1;
+          recov_o.kind            = RECOV_RANGE;
+          recov_o.slot            = event_i.recov_cmd.slot;
+          recov_o.request_context = event_i.recov_cmd.request_context;
+          for (int unsigned i = 0; i < NumGaps; i++) begin
+            if (st.gaps[i].valid && st.gaps[i].slot == event_i.recov_cmd.slot) begin
+              recov_o.open  = 1'b1;
+              recov_o.head  = i == 0;
+              recov_o.first = st.gaps[i].first;
+              recov_o.last  = st.gaps[i].last;
+            end
+          end
+        end
+      end
+
+      default: begin
+      end
+    endcase
+    state_o = ns;
+  end
+
+endmodule

@@ -1,0 +1,225 @@
+package hfh_seq_pkg;
+
+  // sources of beats: two ports and the recovery stream
+  localparam int unsigned NumSources = 3;
+  localparam int unsigned SourceW = 2;
+  localparam logic [SourceW-1:0] SourceRecovery = 2'd2;
+  localparam logic [SourceW-1:0] SourceLane = 2'd3;
+
+  localparam int unsigned NumGaps = 4;
+  localparam int unsigned RunCountW = hfh_pkg::ProvisionalW + 1;
+
+  // queue sizes
+  localparam int unsigned VerdictDepth = 16;
+  localparam int unsigned VerdictW = 4;
+  localparam int unsigned JobDepth = 8;
+  localparam int unsigned CommandDepth = 16;
+  localparam int unsigned CommandsPerEvent = 3;
+  localparam int unsigned ReinjectDepth = 4;
+  localparam int unsigned CommitDepth = 4;
+  localparam int unsigned MarkW = 8;
+
+  typedef enum logic [1:0] {
+    GAP_WAITING   = 2'd0,
+    GAP_REQUESTED = 2'd1,
+    GAP_SNAP_WAIT = 2'd2,
+    GAP_LOST      = 2'd3
+  } gap_state_e;
+
+  // one open gap, kept sorted by position in the channel state
+  typedef struct packed {
+    logic                          valid;
+    gap_state_e                    state;
+    logic [hfh_pkg::GapW-1:0]      slot;
+    logic [hfh_pkg::TickW-1:0]     start;
+    logic [hfh_pkg::PositionW-1:0] first;
+    logic [hfh_pkg::PositionW-1:0] last;
+  } gap_t;
+
+  typedef struct packed {
+    logic                          synced;
+    logic                          draining;
+    logic                          heartbeat_done;
+    logic                          previous_valid;
+    logic                          hold;
+    logic                          switching;
+    logic                          hold_line;
+    logic [1:0]                    waiting_ports;
+    logic [1:0]                    resume_ports;
+    logic [hfh_pkg::SessionW-1:0]  pending;
+    logic [hfh_pkg::EpochW-1:0]    epoch;
+    logic [hfh_pkg::PositionW-1:0] expected;
+    logic [hfh_pkg::PositionW-1:0] high;
+    logic [hfh_pkg::SessionW-1:0]  session;
+    logic [hfh_pkg::SessionW-1:0]  previous;
+    gap_t [NumGaps-1:0]            gaps;
+  } chan_state_t;
+
+  typedef enum logic [2:0] {
+    REGION_DUP,
+    REGION_AT_E,
+    REGION_BOTTOM,
+    REGION_JOIN,
+    REGION_TOP,
+    REGION_SPLIT,
+    REGION_ABOVE
+  } region_e;
+
+  typedef gap_t [NumGaps-1:0] gaps_t;
+
+
+  function automatic gaps_t remove_gap(input gaps_t gaps, input int unsigned at);
+    gaps_t result;
+    result = gaps;
+    for (int unsigned i = 0; i < NumGaps; i++) begin
+      if (i >= at) begin
+        result[i] = (i + 1 < NumGaps) ? gaps[i+1] : '0;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic gaps_t insert_gap(input gaps_t gaps, input int unsigned at, input gap_t gap);
+    gaps_t result;
+    result = gaps;
+    for (int unsigned i = 0; i < NumGaps; i++) begin
+      if (i == at) begin
+        result[i] = gap;
+      end else if (i > at) begin
+        result[i] = gaps[i-1];
+      end
+    end
+    return result;
+  endfunction
+
+  // the old session closes: every open gap is reported lost in position order
+  function automatic chan_state_t begin_switch(input chan_state_t state);
+    chan_state_t result;
+    result = state;
+    result.switching = 1'b1;
+    for (int unsigned i = 0; i < NumGaps; i++) begin
+      if (state.gaps[i].valid) begin
+        result.gaps[i].state = GAP_LOST;
+      end
+    end
+    return result;
+  endfunction
+
+  // settings loaded at the commit event
+  typedef struct packed {
+    logic                      enable;
+    hfh_pkg::hfh_arb_e         arbitration;
+    hfh_pkg::hfh_recover_e     recovery;
+    logic [hfh_pkg::TickW-1:0] gap_window;
+    logic [hfh_pkg::TickW-1:0] line_timeout;
+  } settings_t;
+
+  // the arbiter's copy of a channel
+  typedef struct packed {
+    logic                          valid;
+    hfh_pkg::hfh_arb_e             arbitration;
+    logic [3:0]                    sequence_bytes;
+    logic [hfh_pkg::SessionW-1:0]  session;
+    logic [hfh_pkg::PositionW-1:0] expected;
+  } copy_t;
+
+  typedef enum logic [2:0] {
+    EV_MESSAGE   = 3'd0,
+    EV_CLOSE     = 3'd1,
+    EV_KICK      = 3'd2,
+    EV_GAP       = 3'd3,
+    EV_COMMIT    = 3'd4,
+    EV_LINE_DOWN = 3'd5,
+    EV_RECOV     = 3'd6
+  } event_e;
+
+  typedef struct packed {
+    event_e                       kind;
+    logic [hfh_pkg::ChannelW-1:0] channel;
+    logic [SourceW-1:0]           source;
+    logic                         has_beats;
+    logic                         blocking;
+    logic [VerdictW-1:0]          verdict;
+    logic                         line;
+    hfh_pkg::hfh_message_t        message;
+    hfh_pkg::hfh_gap_event_t      gap_event;
+    hfh_pkg::hfh_recov_cmd_t      recov_cmd;
+  } event_t;
+
+  typedef enum logic [1:0] {
+    VERDICT_DROP = 2'd0,
+    VERDICT_OUT  = 2'd1,
+    VERDICT_HOLD = 2'd2
+  } verdict_e;
+
+  // one item for the lane output or for hfh_gap, in event order
+  typedef struct packed {
+    logic                         hold;
+    logic [SourceW-1:0]           source;
+    hfh_pkg::hfh_item_t           item;
+    logic [hfh_pkg::SessionW-1:0] payload;
+    hfh_pkg::hfh_place_e          place;
+    logic                         port;
+    logic [hfh_pkg::SlotW-1:0]    slot;
+    logic [hfh_pkg::SlotW-1:0]    slot_next;
+    logic [MarkW-1:0]             mark;
+  } job_t;
+
+  typedef struct packed {
+    hfh_pkg::hfh_gap_cmd_t command;
+    logic [MarkW-1:0]      mark;
+  } command_t;
+
+  // provisional run of one port
+  typedef struct packed {
+    logic                          open;
+    logic                          refusing;
+    logic                          sync;
+    logic                          fresh;
+    logic                          closing;
+    logic [hfh_pkg::ChannelW-1:0]  channel;
+    logic [hfh_pkg::PositionW-1:0] first;
+    logic [RunCountW-1:0]          count;
+    logic [RunCountW-1:0]          cursor;
+    logic [hfh_pkg::SessionW-1:0]  session;
+    hfh_pkg::hfh_line_e            line;
+  } run_t;
+
+  // position arithmetic modulo the sequence width
+  function automatic logic [hfh_pkg::PositionW-1:0] position_mask(input logic [3:0] bytes);
+    logic [hfh_pkg::PositionW-1:0] mask;
+    mask = '1;
+    if (bytes != 4'd0 && bytes < 4'd8) begin
+      mask = ~({hfh_pkg::PositionW{1'b1}} << {bytes, 3'b000});
+    end
+    return mask;
+  endfunction
+
+  // a is below b when (b - a) lies in [1, 2^(w-1))
+  function automatic logic position_below(input logic [hfh_pkg::PositionW-1:0] a,
+                                          input logic [hfh_pkg::PositionW-1:0] b,
+                                          input logic [hfh_pkg::PositionW-1:0] mask);
+    logic [hfh_pkg::PositionW-1:0] distance;
+    distance = (b - a) & mask;
+    return distance != '0 && (distance & ~(mask >> 1)) == '0;
+  endfunction
+
+  // stamp a older than stamp b
+  function automatic logic stamp_older(input logic [hfh_pkg::StampW-1:0] a,
+                                       input logic [hfh_pkg::StampW-1:0] b);
+    logic [hfh_pkg::StampW-1:0] distance;
+    distance = b - a;
+    return distance != '0 && !distance[hfh_pkg::StampW-1];
+  endfunction
+
+  function automatic logic [hfh_pkg::CellW:0] message_cells(
+      input logic [hfh_pkg::LengthW-1:0] length);
+    logic [hfh_pkg::LengthW:0] beats;
+    beats = ({1'b0, length} + 17'd63) >> 6;
+    if (beats == '0) begin
+      beats = 17'd1;
+    end
+    return (hfh_pkg::CellW + 1)'(beats);
+  endfunction
+
+endpackage
