@@ -27,6 +27,13 @@ rtl/hfh_ring_track.sv
 rtl/hfh_ring_wdata.sv
 rtl/hfh_ring_publish.sv
 rtl/hfh_ring.sv
+rtl/hfh_delivery.sv
+rtl/hfh_buf_bank.sv
+rtl/hfh_buf_quota.sv
+rtl/hfh_buf.sv
+rtl/hfh_gap_timer.sv
+rtl/hfh_gap_drain.sv
+rtl/hfh_gap.sv
 rtl/hfh_regs_pkg.sv
 rtl/hfh_regs_lite.sv
 rtl/hfh_regs_global.sv
@@ -34,13 +41,6 @@ rtl/hfh_regs_port.sv
 rtl/hfh_regs_channel.sv
 rtl/hfh_regs_stats.sv
 rtl/hfh_regs.sv
-rtl/hfh_buf_bank.sv
-rtl/hfh_buf_quota.sv
-rtl/hfh_buf.sv
-rtl/hfh_gap_timer.sv
-rtl/hfh_gap_drain.sv
-rtl/hfh_gap.sv
-rtl/hfh_delivery.sv
 rtl/hfh_seq_pkg.sv
 rtl/hfh_seq_piece.sv
 rtl/hfh_seq_control.sv
@@ -49,3 +49,4 @@ rtl/hfh_seq_arb.sv
 rtl/hfh_seq_route.sv
 rtl/hfh_seq_core.sv
 rtl/hfh_seq.sv
+rtl/hfh.sv
