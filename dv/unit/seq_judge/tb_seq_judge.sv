@@ -1,0 +1,276 @@
+module tb_seq_judge;
+  import hfh_pkg::*;
+  import hfh_ref_seq_pkg::*;
+
+  localparam logic [SessionW-1:0] SessionOne = 80'h3130_3030_3030_4E4F_4953;
+  localparam int LineA = 0;
+  localparam int LineB = 1;
+  localparam int RandomChannels = 6;
+  localparam int RandomMessages = 400;
+  localparam int LossPercent = 6;
+
+  hfh_tb_seq_bench #(.WatchdogCycles(4000000)) bench ();
+
+  int seed = 1;
+
+  function automatic int send(input int at, input int port, input int ch, input int line,
+                              input longint position, input int count, input int length = 24,
+                              input int abort_after = -1);
+    return bench.add_packet(at, port, ch, line, SessionOne, position, count, length, abort_after);
+  endfunction
+
+  task automatic enable(input int ch, input int profile, input int arb, input int gap_window);
+    bench.commit(ch, 1'b1, profile, arb, RefNone, gap_window);
+  endtask
+
+  // synchronization, cut-through, duplicates of both lines, a copy a cycle behind the first
+  task automatic case_order();
+    int t;
+    if (bench.skipped("order")) return;
+    $display("case order");
+    enable(1, 0, RefAb, 4);
+    bench.begin_phase();
+    t = send(0, 0, 1, LineA, 1, 3);
+    void'(send(5, 1, 1, LineB, 1, 2));
+    void'(send(30, 1, 1, LineB, 3, 3));
+    void'(send(40, 0, 1, LineA, 4, 2));
+    void'(send(60, 0, 1, LineA, 6, 3));
+    void'(send(61, 1, 1, LineB, 6, 3));
+    bench.run_phase();
+  endtask
+
+  // provisional run, fills at the bottom, top and middle of gaps, a whole gap, then the drain
+  task automatic case_fill();
+    if (bench.skipped("fill")) return;
+    $display("case fill");
+    enable(2, 0, RefAb, 40);
+    bench.begin_phase();
+    void'(send(0, 0, 2, LineA, 1, 4));
+    void'(send(40, 0, 2, LineA, 13, 4));
+    void'(send(100, 1, 2, LineB, 1, 4));
+    void'(send(140, 1, 2, LineB, 6, 2));
+    void'(send(170, 1, 2, LineB, 10, 3));
+    void'(send(200, 1, 2, LineB, 13, 4));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, 2, LineA, 9, 1));
+    void'(send(20, 0, 2, LineA, 8, 1));
+    void'(send(40, 0, 2, LineA, 5, 1));
+    bench.run_phase();
+  endtask
+
+  // four gaps open, a fifth is refused and H stays below it
+  task automatic case_fifth_gap();
+    if (bench.skipped("fifth gap")) return;
+    $display("case fifth gap");
+    enable(3, 0, RefAb, 40);
+    bench.begin_phase();
+    for (int k = 0; k < 6; k++) void'(send(10 * k, 0, 3, LineA, 1 + 2 * k, 1));
+    void'(send(200, 1, 3, LineB, 1, 13));
+    bench.run_phase();
+  endtask
+
+  // heartbeat at E, a repeat of it, a heartbeat above H whose gap expires and is lost
+  task automatic case_heartbeat();
+    if (bench.skipped("heartbeat")) return;
+    $display("case heartbeat");
+    enable(4, 0, RefAb, 3);
+    bench.begin_phase();
+    void'(send(0, 0, 4, LineA, 1, 3));
+    void'(send(40, 0, 4, LineA, 4, 0));
+    void'(send(60, 1, 4, LineB, 1, 3));
+    void'(send(100, 1, 4, LineB, 4, 0));
+    void'(send(140, 0, 4, LineA, 7, 0));
+    bench.run_phase();
+    bench.settle();
+    bench.ticks(4);
+    bench.begin_phase();
+    void'(send(0, 0, 4, LineA, 7, 2));
+    void'(send(40, 1, 4, LineB, 9, 0));
+    bench.run_phase();
+  endtask
+
+  // packets cut by framing: provisional messages are discarded, messages at E stand
+  task automatic case_abort();
+    if (bench.skipped("abort")) return;
+    $display("case abort");
+    enable(5, 0, RefAb, 40);
+    bench.begin_phase();
+    void'(send(0, 0, 5, LineA, 1, 2));
+    void'(send(20, 0, 5, LineA, 5, 4, 24, 2));
+    void'(send(60, 1, 5, LineB, 1, 8));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, 5, LineA, 9, 3, 24, 2));
+    void'(send(40, 1, 5, LineB, 9, 4));
+    bench.run_phase();
+  endtask
+
+  // a packet above H holds 512 provisional messages, and the rest are refused
+  task automatic case_provisional_limit();
+    if (bench.skipped("provisional limit")) return;
+    $display("case provisional limit");
+    enable(6, 0, RefAb, 200);
+    bench.begin_phase();
+    void'(send(0, 0, 6, LineA, 1, 2));
+    void'(send(20, 0, 6, LineA, 10, 520));
+    bench.run_phase();
+    bench.begin_phase();
+    for (int k = 0; k < 14; k++) void'(send(40 * k, 1, 6, LineB, 1 + 40 * k, 40));
+    bench.run_phase();
+  endtask
+
+  // a long message ahead of a short one on A, and a packet boundary before it on B
+  task automatic case_long_short();
+    int t;
+    if (bench.skipped("long message ahead of a short one")) return;
+    $display("case long message ahead of a short one");
+    enable(7, 0, RefAb, 40);
+    bench.begin_phase();
+    void'(send(0, 0, 7, LineA, 1, 9));
+    void'(send(0, 1, 7, LineB, 1, 9));
+    bench.run_phase();
+    bench.begin_phase();
+    bench.next_lengths = '{1000, 24};
+    void'(send(0, 0, 7, LineA, 10, 2));
+    t = send(92, 1, 7, LineB, 9, 2);
+    void'(send(103, 1, 7, LineB, 11, 1));
+    bench.run_phase();
+  endtask
+
+  // A and B aligned at one message per cycle, and B two cycles behind A
+  task automatic case_aligned_burst();
+    if (bench.skipped("aligned burst")) return;
+    $display("case aligned burst");
+    enable(8, 0, RefAb, 40);
+    bench.force_spacing = 1;
+    bench.begin_phase();
+    for (int k = 0; k < 5; k++) begin
+      void'(send(60 * k, 0, 8, LineA, 1 + 40 * k, 40));
+      void'(send(60 * k, 1, 8, LineB, 1 + 40 * k, 40));
+    end
+    bench.run_phase();
+    bench.begin_phase();
+    for (int k = 0; k < 5; k++) begin
+      void'(send(60 * k, 0, 8, LineA, 201 + 40 * k, 40));
+      void'(send(60 * k + 2, 1, 8, LineB, 201 + 40 * k, 40));
+    end
+    bench.run_phase();
+    bench.force_spacing = 0;
+  endtask
+
+  // random A/B feeds with skew, loss and different packet boundaries on both lines
+  typedef struct {
+    int at;
+    int port;
+    int ch;
+    int line;
+    longint position;
+    int count;
+  } request_t;
+
+  task automatic case_random(input int round);
+    int arb[RandomChannels] = '{RefAb, RefAb, RefAb, RefAOnly, RefAb, RefBOnly};
+    int profile_of[RandomChannels] = '{0, 1, 0, 0, 2, 0};
+    longint first[RandomChannels];
+    request_t requests[$];
+    int sizes[$];
+    int ch;
+    if (bench.skipped("random")) return;
+    $display("case random, round %0d", round);
+    if (bench.skipped("packet sequencing")) profile_of[4] = 0;
+    for (int n = 0; n < RandomChannels; n++) begin
+      ch = 16 + 8 * round + n;
+      enable(ch, profile_of[n], arb[n], 3);
+      first[n] = profile_of[n] == 1 ? 64'h0000_0000_FFFF_FF00 + longint'($urandom_range(200)) :
+          longint'($urandom_range(1000000));
+    end
+    for (int n = 0; n < RandomChannels; n++) begin
+      bit packet_mode;
+      int skew;
+      ch = 16 + 8 * round + n;
+      packet_mode = profile_of[n] == 2;
+      skew = $urandom_range(300);
+
+      // packet mode shares one packet layout between the lines
+      sizes.delete();
+      for (int total = 0; total < RandomMessages;) begin
+        int size;
+        size = $urandom_range(1, 6);
+        sizes.push_back(size);
+        total += size;
+      end
+      for (int line = 0; line < 2; line++) begin
+        int t;
+        int port;
+        longint position;
+        int k;
+        t = (line == 0) == ($urandom_range(1) == 0) ? 0 : skew;
+        port = (line + n) % 2;
+        position = first[n];
+        k = 0;
+        for (int total = 0; total < RandomMessages;) begin
+          int size;
+          size = packet_mode ? sizes[k] : $urandom_range(1, 6);
+          k++;
+          if ($urandom_range(99) >= LossPercent)
+            requests.push_back('{t, port, ch, line, position, size});
+          t += 12 * size + $urandom_range(60);
+          position += packet_mode ? 1 : size;
+          total += size;
+          if ($urandom_range(99) < 5) begin
+            requests.push_back('{t, port, ch, line, position, 0});
+            t += 5;
+          end
+        end
+        requests.push_back('{t + 20, port, ch, line, position, 0});
+      end
+    end
+    requests.sort() with (item.at);
+    bench.begin_phase();
+    foreach (requests[k])
+      void'(send(
+          requests[k].at,
+          requests[k].port,
+          requests[k].ch,
+          requests[k].line,
+          requests[k].position,
+          requests[k].count,
+          0
+      ));
+    bench.run_phase(200);
+    bench.settle();
+    bench.ticks(4);
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    bench.reset_bench(seed);
+    bench.set_profile(0, 8, 1'b0, 1);
+    bench.set_profile(1, 4, 1'b0, 1);
+    bench.set_profile(2, 8, 1'b1, 1);
+
+    case_order();
+    case_fill();
+    case_fifth_gap();
+    case_heartbeat();
+    case_abort();
+    case_provisional_limit();
+    case_long_short();
+    case_aligned_burst();
+    bench.check_all();
+
+    bench.beat_stall_percent = 10;
+    bench.neighbour.drain_pause_percent = 30;
+    bench.neighbour.command_stall_percent = 20;
+    for (int round = 0; round < 3; round++) begin
+      case_random(round);
+      bench.check_all();
+    end
+
+    bench.summary("seq_judge");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
