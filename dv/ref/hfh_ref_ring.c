@@ -46,6 +46,7 @@ struct item {
   uint64_t tag;
   long packet_tag;
   int flits_popped;
+  int packet_flits;
   uint8_t *data;
   int data_bytes;
 };
@@ -216,6 +217,9 @@ void hfh_ref_item_begin(int kind, int line, int channel, int epoch, int index,
       has_payload_beats(kind) ? hfh_ref_item_flits(kind, length) * FLIT_BYTES : 0;
 }
 
+/* the flit bound of a packet, carried on its first item */
+void hfh_ref_item_packet_flits(int flits) { staging.packet_flits = flits; }
+
 /* a value of the testbench carried with the item, such as its arrival time */
 void hfh_ref_item_tag(long long tag) { staging.tag = (uint64_t)tag; }
 
@@ -342,6 +346,10 @@ struct contiguity {
   uint64_t packet_expected;
   int packet_valid;
   int packet_epoch;
+  uint64_t packet_position;
+  int packet_next_index;
+  int reserve_left;
+  int reserve_lane;
 };
 
 struct queue_entry_state {
@@ -364,6 +372,7 @@ static struct {
   int target[DATA_RINGS];
   int need[DATA_RINGS];
   int forced_drop[DATA_RINGS];
+  int reserved[DATA_RINGS][LANES];
   struct item gap[DATA_RINGS];
   int gap_valid[DATA_RINGS];
   struct item *popped;
@@ -384,10 +393,22 @@ void hfh_ref_fanout_reset(int rings, int channels, int queue_flits) {
 
 void hfh_ref_fanout_ring_size(int ring, int size_log2) { fan.size_log2[ring] = size_log2; }
 
+/* returns what a packet has not used of its reservation */
+static void release_reservation(struct contiguity *s, int ring) {
+  if (s->reserve_left > 0) fan.reserved[ring][s->reserve_lane & 1] -= s->reserve_left;
+  s->reserve_left = 0;
+}
+
 void hfh_ref_fanout_subscribe(int channel, int ring_mask, long long urgent_low,
                               long long urgent_high) {
   uint32_t added = (uint32_t)ring_mask & ~fan.ring_mask[channel];
+  uint32_t removed = fan.ring_mask[channel] & ~(uint32_t)ring_mask;
   for (int r = 0; r < DATA_RINGS; r++) {
+    if (removed & (1u << r)) {
+      release_reservation(&fan.state[channel][r], r);
+      fan.state[channel][r].packet_open = 0;
+      fan.state[channel][r].packet_dropping = 0;
+    }
     uint64_t source = r < 8 ? (uint64_t)urgent_low : (uint64_t)urgent_high;
     fan.urgent_kinds[channel][r] = (uint8_t)(source >> (8 * (r % 8)));
     if (added & (1u << r)) memset(&fan.state[channel][r], 0, sizeof(struct contiguity));
@@ -399,8 +420,15 @@ void hfh_ref_fanout_subscribe(int channel, int ring_mask, long long urgent_low,
 void hfh_ref_fanout_enable(int ring, int enable) {
   if (enable && !fan.enabled[ring])
     for (int c = 0; c < CHANNELS; c++) memset(&fan.state[c][ring], 0, sizeof(struct contiguity));
-  if (!enable)
+  if (!enable) {
     for (int l = 0; l < LANES; l++) fifo_clear(&fan.queue[ring][l].entries);
+    for (int c = 0; c < CHANNELS; c++) {
+      fan.state[c][ring].reserve_left = 0;
+      fan.state[c][ring].packet_open = 0;
+      fan.state[c][ring].packet_dropping = 0;
+    }
+    for (int l = 0; l < LANES; l++) fan.reserved[ring][l] = 0;
+  }
   fan.enabled[ring] = enable;
 }
 
@@ -441,6 +469,17 @@ int hfh_ref_fanout_item(int lane) {
     if (!(fan.ring_mask[channel] & (1u << r)) || !fan.enabled[r]) continue;
     fan.target[r] = 1;
     mask |= 1 << r;
+    /* a cut packet ends at the channel's next item that is not its next message */
+    if (s->packet_open || s->packet_dropping || s->reserve_left) {
+      int next_message = staging.packet_mode && staging.kind == KIND_MESSAGE &&
+                         staging.position == s->packet_position &&
+                         staging.index == s->packet_next_index && !staging.first;
+      if (!next_message) {
+        release_reservation(s, r);
+        s->packet_open = 0;
+        s->packet_dropping = 0;
+      }
+    }
     /* the expectation starts at the first item offered, even one that is dropped */
     if (!s->valid || s->epoch != staging.epoch) {
       memset(s, 0, sizeof(*s));
@@ -449,7 +488,7 @@ int hfh_ref_fanout_item(int lane) {
       s->epoch = staging.epoch;
     }
     if (staging.packet_mode && s->packet_dropping) fan.forced_drop[r] = 1;
-    if (hfh_ref_record_bytes(staging.kind, staging.length) > (1 << fan.size_log2[r]) - 64)
+    if (hfh_ref_record_bytes(staging.kind, staging.length) > (1 << fan.size_log2[r]) / 2 - 32)
       fan.forced_drop[r] = 1;
     if (snapshot_inner && s->snapshot_dropping) fan.forced_drop[r] = 1;
     if (staging.kind != KIND_SESSION && !(snapshot_inner && s->in_snapshot) &&
@@ -462,14 +501,24 @@ int hfh_ref_fanout_item(int lane) {
       g->epoch = staging.epoch;
       g->position = s->expected;
       g->position_last = staging.position - 1;
-      g->packet_mode = staging.packet_mode;
+      g->packet_mode = 0;
       g->delivery_drop = 1;
       g->made_here = 1;
       g->tag = staging.tag;
       g->urgent = (fan.urgent_kinds[channel][r] >> KIND_GAP) & 1;
       fan.gap_valid[r] = 1;
     }
-    fan.need[r] = fan.forced_drop[r] ? -1 : flits + fan.gap_valid[r];
+    /* a delivery GAP record takes no flit; a packet reserves its bound at its first item and
+       its later items draw on the reservation */
+    if (fan.forced_drop[r]) {
+      fan.need[r] = -1;
+    } else if (staging.packet_mode && staging.kind == KIND_MESSAGE && staging.first) {
+      fan.need[r] = staging.packet_flits > flits ? staging.packet_flits : flits;
+    } else if (staging.packet_mode && s->packet_open) {
+      fan.need[r] = flits > s->reserve_left ? flits - s->reserve_left : 0;
+    } else {
+      fan.need[r] = flits;
+    }
   }
   return mask;
 }
@@ -493,18 +542,31 @@ int hfh_ref_fanout_commit(int ring, int accept) {
     s->packet_dropping = 0;
   }
   if (accept && !fan.forced_drop[ring]) {
+    int flits = hfh_ref_item_flits(staging.kind, staging.length);
     if (staging.packet_mode && !s->packet_open) {
       s->packet_open = 1;
       s->packet_tag = ++fan.next_tag;
       s->packet_valid = s->valid;
       s->packet_expected = s->expected;
       s->packet_epoch = s->epoch;
+      if (staging.kind == KIND_MESSAGE) {
+        int bound = staging.packet_flits > flits ? staging.packet_flits : flits;
+        s->reserve_left = bound;
+        s->reserve_lane = fan.lane;
+        fan.reserved[ring][fan.lane & 1] += bound;
+      }
+    }
+    if (staging.packet_mode && staging.kind == KIND_MESSAGE) {
+      int used = flits < s->reserve_left ? flits : s->reserve_left;
+      s->reserve_left -= used;
+      fan.reserved[ring][fan.lane & 1] -= used;
+      s->packet_position = staging.position;
+      s->packet_next_index = staging.index + 1;
     }
     if (fan.gap_valid[ring]) {
       struct item *g = item_copy(&fan.gap[ring]);
       g->packet_tag = staging.packet_mode ? s->packet_tag : 0;
       fifo_push(&q->entries, g);
-      added++;
     }
     {
       struct item *it = item_copy(&staging);
@@ -521,6 +583,7 @@ int hfh_ref_fanout_commit(int ring, int accept) {
   } else {
     q->drops++;
     if (staging.packet_mode) {
+      release_reservation(s, ring);
       if (s->packet_open) {
         for (int i = q->entries.count - 1; i >= 0; i--) {
           struct item *it = fifo_at(&q->entries, i);
@@ -543,7 +606,12 @@ int hfh_ref_fanout_commit(int ring, int accept) {
       s->in_snapshot = 0;
     }
   }
+  if (staging.packet_mode && staging.kind == KIND_MESSAGE && !staging.last) {
+    s->packet_position = staging.position;
+    s->packet_next_index = staging.index + 1;
+  }
   if (staging.packet_mode && staging.last) {
+    release_reservation(s, ring);
     s->packet_open = 0;
     s->packet_dropping = 0;
   }
@@ -559,9 +627,22 @@ int hfh_ref_fanout_flits(int ring, int lane) {
   int flits = 0;
   for (int i = 0; i < f->count; i++) {
     struct item *it = fifo_at(f, i);
+    if (it->made_here) continue;
     flits += hfh_ref_item_flits(it->kind, it->length) - it->flits_popped;
   }
   return flits;
+}
+
+/* flits reserved by open packets and not yet used */
+int hfh_ref_fanout_reserved(int ring, int lane) { return fan.reserved[ring][lane & 1]; }
+
+/* record bytes of the record after the head one, 0 when there is none */
+int hfh_ref_fanout_next_bytes(int ring, int lane) {
+  struct fifo *f = &fan.queue[ring][lane & 1].entries;
+  struct item *it;
+  if (f->count < 2) return 0;
+  it = fifo_at(f, 1);
+  return hfh_ref_record_bytes(it->kind, it->length);
 }
 
 int hfh_ref_fanout_urgent(int ring) {
@@ -780,4 +861,150 @@ long long hfh_ref_store_tag(void) { return (long long)seen.tag; }
 long long hfh_ref_store_word(int word) {
   if (word < 0 || 8 * word >= seen.record_bytes) return 0;
   return (long long)get64(seen.record + 8 * word);
+}
+
+/*
+ * host side for every kind: items are kept in a history per channel and found by kind,
+ * epoch, position and index, so packet sequencing, sessions and epochs are covered.
+ */
+
+#define HISTORY_DEPTH 8192
+
+struct stream_state {
+  int valid;
+  int epoch;
+  uint64_t expected;
+  int packet_open;
+  uint64_t packet_position;
+  int next_index;
+};
+
+static struct {
+  struct item *entry[CHANNELS][HISTORY_DEPTH];
+  int next[CHANNELS];
+  struct stream_state state[CHANNELS][DATA_RINGS];
+} history;
+
+/* keeps the staging item of any kind for the host side */
+void hfh_ref_store_keep(void) {
+  int channel = staging.channel & (CHANNELS - 1);
+  int slot = history.next[channel];
+  item_free(history.entry[channel][slot]);
+  history.entry[channel][slot] = item_copy(&staging);
+  history.next[channel] = (slot + 1) % HISTORY_DEPTH;
+}
+
+/* a ring enable restarts the expectation of every channel on that ring */
+void hfh_ref_store_ring_enable(int ring) {
+  for (int c = 0; c < CHANNELS; c++) {
+    memset(&history.state[c][ring], 0, sizeof(struct stream_state));
+    memset(&seen.state[c][ring], 0, sizeof(struct contiguity));
+  }
+}
+
+static struct item *history_find(int channel, int kind, int epoch, uint64_t position, int index) {
+  int message = kind == KIND_MESSAGE || kind == KIND_SNAP_MESSAGE;
+  for (int back = 1; back <= HISTORY_DEPTH; back++) {
+    struct item *it = history.entry[channel][(history.next[channel] - back + HISTORY_DEPTH) %
+                                             HISTORY_DEPTH];
+    if (!it) return NULL;
+    if (it->kind == kind && (it->epoch & 0xff) == epoch && it->position == position &&
+        (!message || (it->index & 0xffff) == index))
+      return it;
+  }
+  return NULL;
+}
+
+/*
+ * the next record of a channel read from a ring, any kind; returns its padded size with
+ * the expected record loaded, or an error: -1 no such item was sent, -2 a position out
+ * of order without a GAP record, -3 a delivery GAP record not naming the missed range, -4
+ * an unexpected kind, -5 part of a packet (a packet entered in mid-packet or a message of
+ * it skipped).
+ */
+int hfh_ref_store_next(int ring, long long header, long long position, long long position_last) {
+  uint64_t word = (uint64_t)header;
+  int kind = (int)((word >> 16) & 0xf);
+  int line = (int)((word >> 20) & 0xf);
+  int flags = (int)((word >> 24) & 0xff);
+  int channel = (int)((word >> 32) & 0xff);
+  int epoch = (int)((word >> 40) & 0xff);
+  int index = (int)((word >> 48) & 0xffff);
+  struct stream_state *s;
+  struct item *it;
+  struct item copy;
+
+  if (channel >= CHANNELS || ring < 0 || ring >= DATA_RINGS) return -4;
+  s = &history.state[channel][ring];
+  if (s->valid && s->epoch != epoch) memset(s, 0, sizeof(*s));
+
+  if (kind == KIND_GAP && (flags & 0x10)) {
+    struct item g;
+    if (line != LINE_BLOCK) return -4;
+    if (s->valid && (uint64_t)position != s->expected) return -3;
+    if ((uint64_t)position_last < (uint64_t)position) return -3;
+    memset(&g, 0, sizeof(g));
+    g.kind = KIND_GAP;
+    g.line = LINE_BLOCK;
+    g.channel = channel;
+    g.epoch = epoch;
+    g.position = (uint64_t)position;
+    g.position_last = (uint64_t)position_last;
+    g.delivery_drop = 1;
+    g.urgent = (seen.urgent_kinds[channel][ring] >> KIND_GAP) & 1;
+    seen.record_bytes = format_record(&g, seen.record);
+    seen.tag = 0;
+    s->valid = 1;
+    s->epoch = epoch;
+    s->packet_open = 0;
+    s->expected = (uint64_t)position_last + 1;
+    return seen.record_bytes;
+  }
+
+  if (kind == 0 || kind > KIND_SNAP_END) return -4;
+  it = history_find(channel, kind, epoch, (uint64_t)position, index);
+  if (!it) return -1;
+
+  if (it->packet_mode && kind == KIND_MESSAGE) {
+    int next_in_packet =
+        s->packet_open && s->packet_position == it->position && it->index == s->next_index;
+    if (!next_in_packet && (!it->first || it->index != 0)) return -5;
+    if (!next_in_packet && s->valid && it->position != s->expected) return -2;
+  } else if (kind == KIND_MESSAGE || kind == KIND_HEARTBEAT || kind == KIND_GAP ||
+             kind == KIND_SNAP_BEGIN) {
+    if (s->valid && it->position != s->expected) return -2;
+  }
+
+  copy = *it;
+  copy.data = it->data;
+  copy.urgent = (seen.urgent_kinds[channel][ring] >> (kind & 7)) & 1;
+  seen.record_bytes = format_record(&copy, seen.record);
+  seen.tag = it->tag;
+
+  if (kind == KIND_SESSION) {
+    s->valid = 1;
+    s->packet_open = 0;
+    s->expected = it->position;
+  } else if (kind != KIND_SNAP_MESSAGE && kind != KIND_SNAP_END) {
+    uint64_t after = expected_after(it, s->expected);
+    if (it->packet_mode && kind == KIND_MESSAGE) {
+      s->packet_open = !it->last;
+      s->packet_position = it->position;
+      s->next_index = it->index + 1;
+    } else {
+      s->packet_open = 0;
+    }
+    s->valid = 1;
+    s->expected = after;
+  } else if (kind == KIND_SNAP_END) {
+    s->expected = it->position + 1;
+  }
+  s->epoch = epoch;
+  return seen.record_bytes;
+}
+
+/* a ring that joins a channel's mask starts that channel afresh, with no GAP record */
+void hfh_ref_store_restart(int channel, int ring) {
+  if (channel < 0 || channel >= CHANNELS || ring < 0 || ring >= DATA_RINGS) return;
+  memset(&history.state[channel][ring], 0, sizeof(struct stream_state));
 }

@@ -84,6 +84,8 @@ module tb_fanout;
   hfh_flit_t pop_flit;
   logic [7:0] queue_items[Rings][Lanes];
   logic [16:0] queue_head_bytes[Rings][Lanes];
+  logic queue_next_valid[Rings][Lanes];
+  logic [16:0] queue_next_bytes[Rings][Lanes];
   logic queue_urgent[Rings];
   logic queue_backlog[Rings];
   logic drop_valid[Rings][Lanes];
@@ -106,6 +108,8 @@ module tb_fanout;
       .pop_flit_o        (pop_flit),
       .queue_items_o     (queue_items),
       .queue_head_bytes_o(queue_head_bytes),
+      .queue_next_valid_o(queue_next_valid),
+      .queue_next_bytes_o(queue_next_bytes),
       .queue_urgent_o    (queue_urgent),
       .queue_backlog_o   (queue_backlog),
       .drop_valid_o      (drop_valid)
@@ -168,6 +172,7 @@ module tb_fanout;
   longint snapshot_drops = 0;
   longint oversize_drops = 0;
   longint status_checks = 0;
+  longint next_checks = 0;
   longint backlog_seen = 0;
   longint urgent_seen = 0;
 
@@ -226,6 +231,12 @@ module tb_fanout;
     lane_item entry;
     if (pick < 70) begin
       int count = 1 + $urandom_range(3);
+      int sent = count;
+      lane_item first = null;
+      int bound = 0;
+      // a packet cut short ends without its last message
+      if (channel_packet_mode[channel] && count > 1 && $urandom_range(9) == 0)
+        sent = $urandom_range(count - 1, 1);
       for (int i = 0; i < count; i++) begin
         entry = new_item(channel, KIND_MESSAGE);
         entry.item.position = channel_position[channel] +
@@ -235,8 +246,12 @@ module tb_fanout;
         entry.item.first_in_packet = i == 0;
         entry.item.last_in_packet = i == count - 1;
         fill_beats(entry);
-        pending[channel].push_back(entry);
+        bound += entry.flits;
+        if (i == 0) first = entry;
+        if (i < sent) pending[channel].push_back(entry);
       end
+      if (channel_packet_mode[channel])
+        first.item.packet_flits = PacketFlitsW'(bound > 255 ? 255 : bound);
       channel_position[channel] += channel_packet_mode[channel] ? 64'd1 : 64'(count);
     end else if (pick < 78) begin
       entry = new_item(channel, KIND_HEARTBEAT);
@@ -319,10 +334,14 @@ module tb_fanout;
     sop_cycle = cycle + 1 + schedule[lane].size();
     entry.sop_cycle = sop_cycle;
     for (int ring = 0; ring < Rings; ring++) begin
-      int flits = entry.flits + 1;
+      int flits = entry.flits;
       int free;
       if (!subscription[entry.item.channel].ring_mask[ring] || !ring_enable[ring]) continue;
-      free = QueueFlits - hfh_ref_fanout_flits(ring, lane) - pending_reserve[ring][lane];
+      if (entry.item.packet_mode && entry.item.first_in_packet &&
+          int'(entry.item.packet_flits) > flits)
+        flits = int'(entry.item.packet_flits);
+      free = QueueFlits - hfh_ref_fanout_flits(ring, lane) - hfh_ref_fanout_reserved(ring, lane) -
+          pending_reserve[ring][lane];
       entry.targets.push_back(ring);
       entry.reserve.push_back(flits);
       pending_reserve[ring][lane] += flits;
@@ -361,6 +380,7 @@ module tb_fanout;
                        int'(entry.item.packet_mode), int'(entry.item.first_in_packet),
                        int'(entry.item.last_in_packet), int'(entry.item.delivery_drop));
     hfh_ref_item_tag(longint'(time_value));
+    hfh_ref_item_packet_flits(int'(entry.item.packet_flits));
     for (int f = 0; f < entry.beat.size(); f++)
     for (int w = 0; w < 8; w++) hfh_ref_item_data(8 * f + w, entry.beat[f][64*w+:64]);
     mask = hfh_ref_fanout_item(lane);
@@ -372,7 +392,7 @@ module tb_fanout;
       bit accept;
       if (!mask[ring]) continue;
       need   = hfh_ref_fanout_need(ring);
-      free   = QueueFlits - hfh_ref_fanout_flits(ring, lane);
+      free   = QueueFlits - hfh_ref_fanout_flits(ring, lane) - hfh_ref_fanout_reserved(ring, lane);
       accept = need >= 0 && need <= free;
       if (!accept) begin
         drops_model++;
@@ -381,7 +401,7 @@ module tb_fanout;
           snapshot_drops++;
         if (hfh_ref_record_bytes(
                 int'(entry.item.kind), int'(entry.item.length)
-            ) > (1 << ring_size_log2[ring]) - 64)
+            ) > (1 << ring_size_log2[ring]) / 2 - 32)
           oversize_drops++;
       end
       added = hfh_ref_fanout_commit(ring, accept);
@@ -642,6 +662,20 @@ module tb_fanout;
                    ring, lane
                )
                ));
+        if (items > 1 && queue_next_valid[ring][lane] === 1'b1 &&
+            int'(queue_next_bytes[ring][lane]) != hfh_ref_fanout_next_bytes(
+                ring, lane
+            ))
+          fail($sformatf(
+               "ring %0d lane %0d next record bytes %0d, expected %0d",
+               ring,
+               lane,
+               queue_next_bytes[ring][lane],
+               hfh_ref_fanout_next_bytes(
+                   ring, lane
+               )
+               ));
+        if (items > 1 && queue_next_valid[ring][lane] === 1'b1) next_checks++;
         if (hfh_ref_fanout_flits(ring, lane) > QueueFlits / 2) backlog = 1;
         if (longint'(drop_pulses[ring][lane]) != hfh_ref_fanout_drops(ring, lane))
           fail($sformatf(
@@ -792,30 +826,34 @@ module tb_fanout;
   task automatic directed_cases();
     logic [15:0][7:0] urgent = '0;
     logic [63:0] position;
+    lane_item head;
     for (int c = 0; c < Channels; c++) subscribe(c, 16'h0000, urgent);
     subscribe(0, 16'h0001, urgent);
     subscribe(2, 16'h0002, urgent);
     subscribe(6, 16'h0002, urgent);
     for (int ring = 0; ring < Rings; ring++) pop_percent[ring] = 0;
 
-    // a delivery GAP record takes a flit, so 127 one-flit messages and one GAP fill a queue
+    // a delivery GAP record takes no flit, so 128 one-flit messages with a GAP record among
+    // them fill a queue and the 129th is dropped
     position = channel_position[0];
     schedule_item(0, directed_message(0, position, 24, 0, 1, 1), 0);
     schedule_item(0, directed_message(0, position + 2, 24, 0, 1, 1), 0);
-    for (int i = 0; i < QueueFlits - 2; i++)
+    for (int i = 0; i < QueueFlits - 1; i++)
       schedule_item(0, directed_message(0, position + 3 + 64'(i), 24, 0, 1, 1), 0);
-    channel_position[0] = position + 64'(QueueFlits + 1);
+    channel_position[0] = position + 64'(QueueFlits + 2);
     while (schedule[0].size() > 0) @(negedge clk);
     expect_status(0, 0);
     if (hfh_ref_fanout_drops(0, 0) != 1) fail("the GAP case did not fill the queue");
 
-    // a packet whose third message does not fit is dropped whole
+    // a packet whose bound does not fit is dropped whole at its first message
     position = channel_position[2];
     for (int i = 0; i < QueueFlits - 3; i++)
       schedule_item(0, directed_message(2, position + 64'(i), 24, 0, 1, 1), 0);
     channel_position[2] = position + 64'(QueueFlits - 3);
     position = channel_position[6];
-    schedule_item(0, directed_message(6, position, 24, 0, 1, 0), 0);
+    head = directed_message(6, position, 24, 0, 1, 0);
+    head.item.packet_flits = 8'd6;
+    schedule_item(0, head, 0);
     schedule_item(0, directed_message(6, position, 24, 1, 0, 0), 0);
     schedule_item(0, directed_message(6, position, 200, 2, 0, 1), 0);
     channel_position[6] = position + 1;
@@ -831,7 +869,9 @@ module tb_fanout;
     while (popping || expected.size() > 0) @(negedge clk);
     repeat (Window + Stable) @(negedge clk);
     position = channel_position[6];
-    schedule_item(0, directed_message(6, position, 24, 0, 1, 0), 0);
+    head = directed_message(6, position, 24, 0, 1, 0);
+    head.item.packet_flits = 8'd10;
+    schedule_item(0, head, 0);
     schedule_item(0, directed_message(2, channel_position[2]++, 24, 0, 1, 1), 0);
     schedule_item(0, directed_message(6, position, 24, 1, 0, 0), 0);
     schedule_item(0, directed_message(6, position, 500, 2, 0, 1), 0);
@@ -968,8 +1008,9 @@ module tb_fanout;
              packet_drops, snapshot_drops, oversize_drops);
     $display("%0d status checks, %0d with backlog, %0d with an urgent item", status_checks,
              backlog_seen, urgent_seen);
+    $display("%0d checks of the record after the head", next_checks);
     if (gaps_seen == 0 || packet_drops == 0 || snapshot_drops == 0 || oversize_drops == 0 ||
-        backlog_seen == 0 || urgent_seen == 0)
+        backlog_seen == 0 || urgent_seen == 0 || next_checks == 0)
       fail("a case of the delivery rules was not reached");
     $display("TEST PASSED");
     $finish;

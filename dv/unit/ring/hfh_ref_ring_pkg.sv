@@ -35,6 +35,7 @@ package hfh_ref_ring_pkg;
     input longint value
   );
   import "DPI-C" function void hfh_ref_item_tag(input longint tag);
+  import "DPI-C" function void hfh_ref_item_packet_flits(input int flits);
 
   // ring writer
   import "DPI-C" function void hfh_ref_ring_reset(
@@ -122,6 +123,14 @@ package hfh_ref_ring_pkg;
     input int ring,
     input int lane
   );
+  import "DPI-C" function int hfh_ref_fanout_reserved(
+    input int ring,
+    input int lane
+  );
+  import "DPI-C" function int hfh_ref_fanout_next_bytes(
+    input int ring,
+    input int lane
+  );
   import "DPI-C" function int hfh_ref_fanout_pop(
     input int ring,
     input int lane
@@ -179,5 +188,19 @@ package hfh_ref_ring_pkg;
   );
   import "DPI-C" function longint hfh_ref_store_word(input int word);
   import "DPI-C" function longint hfh_ref_store_tag();
+
+  // host side for every kind, with packet sequencing and epochs
+  import "DPI-C" function void hfh_ref_store_keep();
+  import "DPI-C" function void hfh_ref_store_ring_enable(input int ring);
+  import "DPI-C" function void hfh_ref_store_restart(
+    input int channel,
+    input int ring
+  );
+  import "DPI-C" function int hfh_ref_store_next(
+    input int ring,
+    input longint header,
+    input longint position,
+    input longint position_last
+  );
 
 endpackage

@@ -5,6 +5,7 @@ package hfh_tb_host_pkg;
   localparam int HostRings = 17;
   localparam int MaxIds = 32;
   localparam int SlotLimit = 256;
+  localparam int BeatLimit = 512;
   localparam logic [63:0] MarkerWord = 64'h0000_0000_000f_0008;
 
   // byte states in a ring image
@@ -12,9 +13,17 @@ package hfh_tb_host_pkg;
   localparam byte unsigned Written = 1;
   localparam byte unsigned Acked = 2;
 
+  // how a consumer returns the space of the records it read
+  typedef enum int {
+    ConsumeAtOnce,
+    ConsumeSlowly,
+    ConsumeNever
+  } consume_e;
+
   typedef enum int {
     CheckRingModel,
-    CheckStore
+    CheckStore,
+    CheckNext
   } check_mode_e;
 
   typedef struct {
@@ -54,6 +63,10 @@ package hfh_tb_host_pkg;
     bit urgent;
     int channel;
     int kind;
+    int epoch;
+    int index;
+    int flags;
+    longint position;
     longint tag;
   } found_t;
 
@@ -64,6 +77,9 @@ package hfh_tb_host_pkg;
     int aw_ready_percent = 100;
     int w_ready_percent = 100;
     int early_w_limit = 8;
+    int accept_limit = 0;
+    int burst_limit = SlotLimit;
+    int beat_limit = BeatLimit;
     check_mode_e mode = CheckRingModel;
 
     // rings
@@ -92,6 +108,7 @@ package hfh_tb_host_pkg;
     longint records_read[HostRings];
     longint record_bytes_read[HostRings];
     longint messages_read[HostRings];
+    longint delivery_gaps_read[HostRings];
     logic [31:0] host_pointer[HostRings];
     bit keep_found = 1;
     string late_failure = "";
@@ -197,8 +214,11 @@ package hfh_tb_host_pkg;
       writebacks[ring].delete();
       writebacks_seen[ring] = 0;
       found[ring].delete();
-      records_read[ring]  = 0;
-      error_cycle[ring]   = -1;
+      records_read[ring] = 0;
+      record_bytes_read[ring] = 0;
+      messages_read[ring] = 0;
+      delivery_gaps_read[ring] = 0;
+      error_cycle[ring] = -1;
       writeback_ack[ring] = -1;
     endfunction
 
@@ -217,6 +237,8 @@ package hfh_tb_host_pkg;
       check_stable(req);
 
       accepted_ring = -1;
+      // a response and an AW in one cycle leave the count unchanged
+      if (rsp.b_valid) take_response(cycle);
       if (req.aw_valid && aw_start < 0) aw_start = cycle;
       if (req.aw_valid && rsp.aw_ready) begin
         accept_aw(req.aw, cycle);
@@ -224,14 +246,16 @@ package hfh_tb_host_pkg;
       end
       if (req.w_valid && rsp.w_ready) w_queue.push_back(req.w);
       match_beats(cycle);
-      if (rsp.b_valid) take_response(cycle);
 
       next = rsp;
       next.b_valid = 0;
-      next.aw_ready = ($urandom_range(99) < aw_ready_percent);
+      pick_response(cycle, next);
+      // an interconnect that accepts accept_limit bursts takes a new AW in the cycle of a
+      // write response that frees a place
+      next.aw_ready = ($urandom_range(99) < aw_ready_percent) &&
+          (accept_limit == 0 || outstanding_bursts - int'(next.b_valid) < accept_limit);
       next.w_ready = (w_queue.size() < early_w_limit + 4 * aw_queue.size()) &&
           ($urandom_range(99) < w_ready_percent);
-      pick_response(cycle, next);
       last_rsp = rsp;
       rsp = next;
       last_req = req;
@@ -309,9 +333,9 @@ package hfh_tb_host_pkg;
       outstanding_bursts++;
       outstanding_beats += burst.beats;
       ring_outstanding[ring]++;
-      if (outstanding_bursts > SlotLimit)
+      if (outstanding_bursts > burst_limit)
         fail($sformatf("%0d bursts outstanding", outstanding_bursts));
-      if (outstanding_beats > SlotLimit)
+      if (outstanding_beats > beat_limit)
         fail($sformatf("%0d beats outstanding", outstanding_beats));
       if (outstanding_bursts > max_bursts) max_bursts = outstanding_bursts;
       if (outstanding_beats > max_beats) max_beats = outstanding_beats;
@@ -652,7 +676,8 @@ package hfh_tb_host_pkg;
       end else begin
         logic [63:0] position = word_at(ring, offset + 16, 1);
         logic [63:0] position_last = word_at(ring, offset + 24, 1);
-        bytes = hfh_ref_store_record(ring, header, position, position_last);
+        if (mode == CheckNext) bytes = hfh_ref_store_next(ring, header, position, position_last);
+        else bytes = hfh_ref_store_record(ring, header, position, position_last);
         if (bytes < 0)
           fail($sformatf(
                "ring %0d record at %0d (channel %0d position %0d kind %0d): %s",
@@ -664,13 +689,14 @@ package hfh_tb_host_pkg;
                bytes == -1 ?
                              "no such message was sent" : bytes == -2 ?
                              "position out of order without a GAP record" : bytes == -3 ?
-                             "GAP record does not name the missed range" : "unexpected kind"
+                             "GAP record does not name the missed range" : bytes == -4 ?
+                             "unexpected kind" : "part of a packet"
                ));
         for (int w = 0; w < bytes / 8; w++) begin
           logic [63:0] expected = hfh_ref_store_word(w);
           logic [63:0] seen = word_at(ring, offset + 8 * w, 1);
           // the timestamp of a GAP record made by delivery is not known here
-          if (header[19:16] == KIND_GAP && w == 1) continue;
+          if (header[19:16] == KIND_GAP && header[28] && w == 1) continue;
           if (seen !== expected)
             fail($sformatf(
                  "ring %0d record at %0d word %0d: expected %h, read %h",
@@ -685,6 +711,7 @@ package hfh_tb_host_pkg;
           messages_read[ring]++;
           entry.tag = hfh_ref_store_tag();
         end
+        entry.position = longint'(position);
       end
       check_fit(ring, offset, bytes, "record");
       for (int i = offset; i < offset + bytes; i++) state[ring][i] = Free;
@@ -692,6 +719,7 @@ package hfh_tb_host_pkg;
       read_pointer[ring] = (read_pointer[ring] + 32'(bytes)) & (size[ring] - 1);
       records_read[ring]++;
       record_bytes_read[ring] += bytes;
+      if (header[19:16] == KIND_GAP && header[28]) delivery_gaps_read[ring]++;
       entry.marker = 0;
       entry.start = offset;
       entry.end_abs = read_abs[ring];
@@ -699,6 +727,9 @@ package hfh_tb_host_pkg;
       entry.urgent = header[24];
       entry.channel = channel;
       entry.kind = int'(header[19:16]);
+      entry.epoch = int'(header[47:40]);
+      entry.index = int'(header[63:48]);
+      entry.flags = int'(header[31:24]);
       if (keep_found) found[ring].push_back(entry);
     endfunction
 
