@@ -7,13 +7,16 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 SEED ?= 1
 BUILD_TIMEOUT ?= 900
+TOP_BUILD_TIMEOUT ?= 2400
 RUN_TIMEOUT ?= 600
 
 SHIPPED := full pnr
 SV_SOURCES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
-TEST_DIRS := $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f dv/top/*/files.f))
-TESTS := $(notdir $(TEST_DIRS))
+# a unit test is built on its own, and the top-level tests share one build of dv/top/files.f
+UNIT_TESTS := $(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f)))
+TOP_TESTS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/top/*/tb_*.sv))))
+TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 ifneq ($(words $(TESTS)),$(words $(sort $(TESTS))))
   $(error a test name is used under both dv/unit and dv/top)
 endif
@@ -111,22 +114,42 @@ test:
 
 # result is pass, fail, no-build or time-out, and the test passes only on exit 0 with
 # TEST PASSED as the last line that is not one of the simulator's own "- " lines
-$(BUILD)/test/%/result: FORCE
+run_test = \
+  timeout -k 10 $(RUN_TIMEOUT) $(1) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+    +seed=$(SEED) $(2) < /dev/null > $(@D)/run.log 2>&1 || status=$$?; \
+  last=$$(grep -v '^- ' $(@D)/run.log | tail -n 1 || true); \
+  if [ $$status -eq 124 ]; then echo time-out > $@; \
+  elif [ $$status -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then echo pass > $@; \
+  else echo fail > $@; fi
+
+$(UNIT_TESTS:%=$(BUILD)/test/%/result): $(BUILD)/test/%/result: FORCE
 	@rm -f $@; mkdir -p $(@D)
 	@status=0; \
 	timeout -k 10 $(BUILD_TIMEOUT) $(VERILATE) --top-module tb_$* -Mdir $(@D) \
-	  -f $(firstword $(wildcard dv/unit/$*/files.f dv/top/$*/files.f)) \
-	  > $(@D)/build.log 2>&1 || status=$$?; \
+	  -f dv/unit/$*/files.f > $(@D)/build.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ]; then \
 	  echo no-build > $@; \
 	  exit 0; \
 	fi; \
-	timeout -k 10 $(RUN_TIMEOUT) $(@D)/Vtb_$* +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	  +seed=$(SEED) < /dev/null > $(@D)/run.log 2>&1 || status=$$?; \
-	last=$$(grep -v '^- ' $(@D)/run.log | tail -n 1 || true); \
-	if [ $$status -eq 124 ]; then echo time-out > $@; \
-	elif [ $$status -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then echo pass > $@; \
-	else echo fail > $@; fi
+	$(call run_test,$(@D)/Vtb_$*,)
+
+# tb_top holds every test module of dv/top and starts the one named by +test
+$(BUILD)/top/status: FORCE
+	@rm -f $@; mkdir -p $(@D)
+	@status=0; \
+	timeout -k 10 $(TOP_BUILD_TIMEOUT) $(VERILATE) --top-module tb_top -Mdir $(@D) \
+	  -f dv/top/files.f $(sort $(wildcard dv/top/*/tb_*.sv)) \
+	  > $(@D)/build.log 2>&1 || status=$$?; \
+	if [ $$status -eq 0 ]; then echo built > $@; else echo no-build > $@; fi
+
+$(TOP_TESTS:%=$(BUILD)/test/%/result): $(BUILD)/test/%/result: $(BUILD)/top/status FORCE
+	@rm -f $@; mkdir -p $(@D)
+	@status=0; \
+	if [ "$$(cat $(BUILD)/top/status)" != built ]; then \
+	  echo no-build > $@; \
+	  exit 0; \
+	fi; \
+	$(call run_test,$(BUILD)/top/Vtb_top,+test=$*)
 
 # mutants
 
