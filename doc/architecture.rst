@@ -70,6 +70,40 @@ and "below" has the meaning given in the interface specification. In packet sequ
 of a packet carries the packet's number and its index, and the expected position E of a channel then
 includes the index of the next message of the packet at E.
 
+Top level
+---------
+
+The top module hfh has the parameters and ports of the interface specification, section Ports. It
+holds four hfh_rx_parse and four hfh_frame (frames 0 to 3, parameter PORT), two hfh_seq with their
+hfh_gap (LANE 0 for ports 0 and 1, LANE 1 for ports 2 and 3), one hfh_buf, hfh_delivery (hfh_fanout,
+hfh_sched and hfh_ring) and hfh_regs, connected as the data flow above shows. Ports are connected by
+name, and no logic sits between the units apart from the items below.
+
+================  ===================================================================================
+Item              Function
+================  ===================================================================================
+hfh_reset_sync    synchronizes the release of rst_ni in two stages. Every unit takes as its rst_ni
+                  the synchronizer output ANDed with rst_ni, so the reset is asserted at once and
+                  the whole block leaves it on one edge
+cycle counter     16 bits, free running from 0 after reset, the cycle_i of every hfh_frame
+commit routing    the commit pulse of hfh_regs goes to the lane that channel_lane_o names for the
+                  committed channel
+irq_o             bit r for data ring r, bit 16 for the request ring (CFG.num_rings of hfh_delivery),
+                  and the bits of data rings absent from the configuration tied low
+drain pause       the space_ok of the data rings, without the request ring, goes to both hfh_gap
+output gating     aw_valid, w_valid and b_ready of m_axi_o and every irq_o bit are ANDed with the
+                  block reset, so they are low in reset even before the flops behind them have
+                  taken their reset at the first clock edge
+================  ===================================================================================
+
+hfh_recov and frame 4 are not built yet, so the top ties off everything that would come from them.
+recovery_tready_o follows the synchronized reset, high out of reset and low in reset, and the
+recovery stream is discarded. The recovery descriptor, beat and command inputs of both hfh_seq are
+held idle, and their recovery events are left unread. The request ring input of hfh_delivery is
+idle, the recovery counters of hfh_regs (recov_stat_i) are held at zero, and frame 4's busy and drop
+inputs of hfh_regs are held low. Without hfh_recov a gap of a channel in REQUEST or SNAPSHOT mode is
+never requested, answered or marked lost, so only channels with recovery mode NONE close their gaps.
+
 Ingress
 -------
 
@@ -127,7 +161,9 @@ drop_reason_o  out  hfh_drop_e          reason of the drop (drop_valid_o), one p
 accepted_o     out  logic               one pulse per frame that passed every check and ended without error, for PORT.FRAMES
 =============  ===  ==================  ======================================================================================
 
-accepted_o is needed by hfh_regs and is not yet in the RTL.
+A frame that passes every check and ends without error gives one accepted_o pulse in the cycle in
+which a dropped frame would give its drop pulse, so a frame gives exactly one of the two unless it is
+discarded after reset.
 
 hfh_frame
 ~~~~~~~~~
@@ -183,7 +219,22 @@ drop_reason_o      out  hfh_drop_e                               FRAME_SPLIT, FR
 busy_o             out  logic                                    a packet is in progress, for COMMIT.PENDING
 =================  ===  =======================================  ==============================================================================================================================
 
-busy_o is needed by hfh_regs and is not yet in the RTL.
+The first descriptor of each packet, its first message or its heartbeat, carries in packet_flits an
+upper bound on the ring queue flits of the whole packet, which hfh_fanout reserves at a packet's
+start. With P the payload length in bytes (payload_bytes of the packet's first beat on in_i), the
+bound is ceil(P / 64) + N, saturated at 255. N is the value of the count field when the profile has
+one. Without a count field N is floor(P / 2^k), where 2^k is the largest power of two not above
+length_offset + length_bytes, the smallest message length the profile allows. Because a message of
+L bytes takes max(1, ceil(L / 64)) flits, no packet's messages take more than the bound. Every other
+descriptor, aborted descriptors included, carries 0.
+
+The profile number of the channel is taken in the cycle in which the first beat is accepted, and
+the profile's fields are read when that beat leaves the input buffer. busy_o is high from the cycle
+of a packet's first beat on in_i to the cycle of its last, and while a first beat waits in the input
+buffer. hfh_rx_parse removes at least 42 bytes of headers between two payloads, so in_i is idle for
+at least one cycle between packets and busy_o falls there unless a first beat is still waiting. A
+commit therefore waits at most for the packet in progress at the commit, except while messages
+below 16 bytes keep the input buffer backed up across packets.
 
 Sequencing
 ----------
@@ -210,11 +261,75 @@ written at every pipeline writeback. It drops a port head that carries the curre
 position below the copy's E, and counts it as a duplicate of its line, without spending a pipeline
 slot. The copy may lag the state by the pipeline depth but is never ahead of it, so a stale copy
 costs a slot and never a message. A channel that is disabled or loses its session has its copy
-invalidated at the same writeback.
+invalidated at the same writeback. The RAM is not reset, so a bit per channel in flops records its first
+write, and a copy read before it counts as invalid.
+
+Each port has a head register in front of the choice. A descriptor enters it when the register is
+empty or its occupant leaves, and the copy of the descriptor's channel is read in the same cycle, so
+the comparison with the copy happens in the next cycle. The two cycles of the lane arbitration row
+in `Budgets`_ are this register and the choice. A head is not dropped when it is aborted or ends a
+packet of several messages, because those descriptors close a provisional run. Messages of the line
+that A_ONLY or B_ONLY ignores are dropped by the copy too, uncounted.
+
+The arbiter serves its inputs in this order: follow-up events that the classify stage posts (the
+next piece of a packet close, and the report of a lost head gap), then the ports, commits, hfh_gap
+events, line-down events, hfh_recov commands and recovery items. It starts an event only when the
+item queue, the command queue and the follow-up queue have room for everything that the events
+already in the pipeline may still push, so nothing behind the pipeline overflows or stalls it.
+
+After a port's descriptor that ends a packet of several messages, the one-message first packet of
+an unsynchronized channel or a one-message packet of a new session id, the port takes no further
+descriptor until the classify stage has seen that descriptor and run the packet's close, so a port's
+next packet never meets the run of the previous one. Meanwhile the other port takes no descriptor of
+the same channel either, so the close is judged before every later message of its channel, as if
+the whole run were judged in the event of the closing descriptor. A port that waits for a session
+change holds back neither the other port nor its older heads.
 
 Beats of a port follow its verdicts in order. A delivered message's beats go to the lane output, a
 held message's beats go to hfh_gap, and a dropped message's beats are discarded. Flits of drains
 fill the output cycles that the pipeline's own output leaves free.
+
+Each source of beats (the two ports and the recovery input) has a verdict queue of 16 entries. The
+arbiter takes an entry for every descriptor with beats when the descriptor leaves its head register,
+so the entries follow the descriptor order, and the U stage writes the verdict into it. A dropped
+message's beats are discarded as soon as its entry reaches the head. Delivered and held items wait
+in one item queue of 8 entries in event order, which also holds the items that the lane makes
+(SESSION, GAP and HEARTBEAT). The head item sends one flit per cycle, to lane_flit_o or to hold_o,
+taking the beats of its source while the head of that source's verdict queue matches it. An item is
+never split on the lane output. A drain flit is taken only while no delivered item waits in the
+item queue and no item is part sent, and once a drain item has started the lane output stays with
+it until its last flit. A drain that an event starts can therefore never pass an item of an earlier
+event.
+
+Holds on hold_o and commands on gap_cmd_o reach hfh_gap on separate streams, and hfh_gap must see
+them in event order. Each command carries the count of holds pushed before it, its own event's
+hold included, and waits until that many holds have sent their last flit. Each hold carries the
+count of commands pushed by earlier events and starts only when they have been accepted. Within one
+event the hold therefore comes first and its commands follow, so a message at E lands on the drain
+list before the run behind the head gap that it closed.
+
+Pipeline
+~~~~~~~~
+
+=====  =========================================================================================
+Stage  Work
+=====  =========================================================================================
+A      choice of the event, read of the state RAM and of the state valid bit
+R      read data, the channel's profile (sequence width)
+C      forwarding, classification, new state, quota request and answer, follow-up event
+U      verdict, item, commands, recovery event and counter increments pushed to their queues
+W      state write-back, the arbiter copies and status_o
+=====  =========================================================================================
+
+The classify stage forwards, youngest first, from the events in stages U and W and from the two
+write-backs of the previous two cycles, because the state read is issued two cycles before
+classification and hfh_ram_1r1w returns old data on a read during a write. The valid bit of each
+channel's state sits in flops and reset clears it, so a channel whose state was never written reads
+as unsynchronized with epoch 0. The settings loaded at the commit event and the provisional runs of
+the two ports are flops written by stage C.
+
+The quota request is decided apart from the rest of the classification, so quota_o does not depend
+on quota_grant_i in the same cycle, and the classification then takes the grant as given.
 
 Channel state
 ~~~~~~~~~~~~~
@@ -222,9 +337,13 @@ Channel state
 The state RAM holds, per channel, E, H, the current and previous session ids, the epoch, four gap
 slots (range and state: waiting, requested, snapshot wait or lost), the flags synchronized,
 draining, heartbeat delivered, snapshot active and session hold, the line health of A and B, and the
-settings loaded at the last commit event. During a session hold it also holds the pending session's
-id, E, H and four gap slots. The two banks of gap slots are numbered 0 to 7, and a bank bit says
-which four belong to the current session.
+settings loaded at the last commit event. The open gaps are kept sorted by position in the four
+entries of the state, each with the number of its slot, so the head gap is the first entry and
+starts at E whenever E is below H. Position comparisons take offsets from E modulo the sequence
+width. The line health and the loaded settings sit in flops beside the RAM. During a session hold
+the state also holds the pending session's id, the line that started the hold and the ports whose
+packet of the new id waits. The gap slots of the current session are 0 to 3. The second bank (slots
+4 to 7) for the pending session's own E, H and gaps is not built, see `Session change`_.
 
 Line health is tracked in every arbitration mode, and A_ONLY and B_ONLY drop the other line's
 messages uncounted. The first descriptor of every packet writes its line's arrival tick into a
@@ -260,7 +379,18 @@ A heartbeat at s = E is delivered as a HEARTBEAT item when the channel is not dr
 heartbeat-delivered flag is clear, and the flag is cleared whenever E moves. A heartbeat above H is
 provisional, and its packet (one descriptor, first and last in packet) closes in the same event,
 which opens [H, s) and sets H to s. Every other heartbeat, and every heartbeat on line R, is dropped
-uncounted.
+uncounted. A heartbeat that synchronizes a channel emits the SESSION item and is then judged
+again as a follow-up event, which delivers it at E unless an event in between has moved E.
+
+A message above H that ends its packet is held at once at the tail, as its close would do, because
+nothing can cut its packet any more. Once a message of a packet is provisional, the later messages
+of the packet are provisional too, so a run covers consecutive positions from its first position p
+and its message k lies at p + k. A later message of the packet that reaches E is delivered as usual
+and discards the run, whose positions all lie below it then, as duplicates. A message that skips a
+position of the run, because the arbiter dropped its predecessor as a duplicate, is judged as usual
+and the run still closes with the packet. A message that would be provisional but cannot continue
+the run (a skipped position, a refused hold, the 513th provisional message) is refused with the rest
+of its packet.
 
 Packet close
 ~~~~~~~~~~~~
@@ -272,9 +402,14 @@ table has one entry for each provisional message that a packet may hold under th
 interface specification, and the pipeline refuses the packet's provisional messages beyond it.
 
 The descriptor with last_in_packet set closes the packet. If the packet holds provisional messages,
-the closing event judges them again in packet order against the state of that cycle, which is the
-rule of the interface specification, and does it for the whole run in one event. It cuts the run's
-range [p, q] at E, at the bounds of every gap and at H, and each piece gets one action.
+they are judged again in packet order, which is the rule of the interface specification. The close
+cuts the run's range [p, q] at E, at the bounds of every gap and at H, and each piece gets one
+action. Each piece is one close event. The event that ends the packet posts the first, and each
+close event posts the next until the run is done, at the head of the arbiter, while the port takes
+no descriptor, and the other port takes no descriptor of the channel. Events of the other inputs
+may run between two pieces, which changes no outcome, because each piece is judged against the
+state of its own event exactly as its messages would be judged at that point. A run wholly above H or wholly duplicate is one piece and one event, which is
+the common case.
 
 =======================================  =====================================================================================
 Piece of [p, q]                          Action
@@ -288,13 +423,14 @@ inside a gap, touching neither end       a new run in a free slot that splits th
 at or above H                            appended to the tail run, after opening [H, p) if p is above H, and H moves to q + 1
 =======================================  =====================================================================================
 
-The pipeline sends one GAP_COMMIT command per piece, in position order, through a command queue in
-hfh_seq, whose depth is derived with the pipeline model and checked by an assertion. A run wholly
-above H, or wholly duplicate, is one piece, which is the common case. An aborted descriptor discards
-the port's provisional run with its effects (GAP_DISCARD), and a packet cut before its first
-descriptor leaves nothing to undo. Opening [H, p) right above a tail gap that ends at H - 1 extends
-that gap instead of taking a slot, unless the tail gap is lost, and an opening that needs a fifth
-slot refuses the piece.
+The pipeline sends one GAP_COMMIT command per piece, in position order, through a command queue of
+16 entries in hfh_seq, whose room is checked before each event starts and whose overflow an
+assertion checks. Duplicates that a close finds are counted for the run's line one per cycle on the
+port's stat_o entry, and the port takes no descriptor until the count is out. An aborted
+descriptor discards the port's provisional run with its effects (GAP_DISCARD), and a packet cut
+before its first descriptor leaves nothing to undo. Opening [H, p) right above a tail gap that ends
+at H - 1 extends that gap instead of taking a slot, unless the tail gap is lost, and an opening that
+needs a fifth slot refuses the piece.
 
 The first packet of an unsynchronized channel is provisional as a whole. Its close sets E and H to
 its first position, raises the epoch, emits a SESSION item, and then commits the run, which starts
@@ -317,10 +453,10 @@ as placed when the output mux has taken its last flit, so nothing of the channel
 once the flag clears.
 
 Items that hfh_seq makes for a draining channel (the GAP item of a lost gap, a SESSION item) are not
-buffered. The step stays recorded in the channel state, and the event that clears the flag emits the
-item. An event's own output always reaches the lane output ahead of any drain flit that the same
-event starts, because the drain command reaches hfh_gap after the event has written its output
-register.
+buffered. The step stays recorded in the channel state, and the event that clears the flag posts a
+follow-up event that emits the item. An event's own output always reaches the lane output ahead of
+any drain flit that the same event starts, because a drain flit is taken only while no delivered
+item waits in the item queue.
 
 Gaps and windows
 ~~~~~~~~~~~~~~~~
@@ -331,7 +467,8 @@ gap then acts at once as if its window had expired. At expiry a gap of a channel
 SNAPSHOT mode becomes requested and hfh_seq posts RECOV_PENDING to hfh_recov, and a gap of a channel
 in NONE mode is marked lost. A split keeps the lower part in the old slot, and the upper part takes
 a new slot, waiting with a fresh window, or lost if the gap was lost. Each gap slot has at most one
-timer event in flight.
+timer event in flight. Each gap keeps the tick count at which it opened, and an expiry that comes
+in that same tick is taken for the late expiry of an earlier gap in the slot and dropped.
 
 A lost gap waits until it is the head gap and the channel is not draining. The event that finds it
 so emits a GAP item for its exact range, moves E past it, drains the run behind it and counts LOST.
@@ -389,6 +526,46 @@ most its own messages. The change then proceeds by these rules.
 A message with the previous id is stale, so the lagging line can never start another change. A
 message at the very end of a session that both lines lost is not reported, because nothing names it.
 
+The RTL builds the change without the second bank. The packet that starts the hold stays
+provisional in its port's run, the port takes no descriptor until the change is done, and it does
+not hold back the other port's older heads meanwhile. The channel state keeps the pending id, the
+line that started the hold and the ports whose packet of the new id waits. A waiting packet of the
+other line ends the hold. At the end of the hold every open gap is marked lost, and the lost-gap
+reports of `Gaps and windows`_ close the old session one gap and one drain at a time. When no gap is
+left and no drain runs, one event makes the change (steps 5 and 6, with GAP_TIMER_STOP of the
+session timer), and the waiting runs are then judged in the new session one port after the other.
+A heartbeat of a new id is dropped and starts no change. A long hold can therefore back up the
+waiting port's frames in hfh_frame.
+
+Commands to hfh_gap
+~~~~~~~~~~~~~~~~~~~
+
+A hold names its target on its first flit, and a GAP_COMMIT names it for the messages first to last
+of the port's run. The slots of the current bank are 0 to 3, and slot and slot_next of a drain name
+the bank.
+
+=================  ==========================================================================================
+Placement          Effect in hfh_gap
+=================  ==========================================================================================
+PLACE_PROVISIONAL  appended to the port's provisional run and its message table
+PLACE_DRAIN        appended to the drain list, and a commit's position is the first position when the list is empty
+PLACE_APPEND       appended to the run behind slot
+PLACE_PREPEND      put in front of the run behind slot
+PLACE_JOIN         appended to the run behind slot, then the run behind slot_next is appended and slot_next freed
+PLACE_NEW_RUN      the run behind slot moves to slot_next, and the item becomes the run behind slot
+PLACE_FREE         freed (GAP_COMMIT only)
+=================  ==========================================================================================
+
+GAP_DRAIN gives the position of the first item of the run it appends. GAP_DISCARD with all set frees
+every chain of the channel and stops its timers, and without it, with place PLACE_PROVISIONAL, frees
+the port's provisional run. GAP_TIMER_START and GAP_TIMER_STOP name a gap slot or the session timer
+(4), and GAP_BANK_SWAP is not sent. A lost gap's report stops its slot's timer, which may already
+have expired. One event sends at most three commands, its hold first.
+
+Snapshots, packet sequencing and the use of line R responses beyond their judgment as messages are
+not yet in the RTL of hfh_seq, and the session change is built in the reduced form given at the end
+of `Session change`_.
+
 hfh_seq ports
 ~~~~~~~~~~~~~
 
@@ -424,83 +601,204 @@ stat_o            out  hfh_seq_stat_t [4]                       counter incremen
 hfh_gap
 ~~~~~~~
 
-hfh_gap keeps the cell chains of a lane. Per channel it holds the run behind each of the eight gap
-slots and two drain lists (current and pending bank), each as head and tail cell, in the run RAM.
-Per port it holds one provisional run with its message table. It writes held items into hfh_buf,
-links and unlinks chains on command, streams drain lists onto the lane output and frees cells as
-they are read or discarded. The flits of one held item arrive on hold_i without ready, and the
-placement on the first flit says where the item goes.
+hfh_gap keeps the cell chains of a lane. A chain is a list of cells linked in hfh_buf, and hfh_gap
+holds only its head and tail cell. Per channel it holds the run behind each of the eight gap slots
+(slots 0 to 3 in bank 0, 4 to 7 in bank 1) in the run RAM, with the valid bit of each run in flops,
+and two drain lists (bank 0 and bank 1) in flops. Per port it holds one provisional run with its
+message tables, which give the first and the last cell of each message that the run holds. It writes
+held items into hfh_buf, links and unlinks chains on command, streams the current bank's drain list
+of each channel onto the lane output, and frees cells as they are read or discarded.
+
+Holds and commands take effect in the order in which they arrive. hfh_seq sends a command only after
+the last flit of every hold of an earlier event, and the first flit of a hold only after every
+command of an earlier event has been accepted. gap_cmd_ready_o is low while a held item is in
+progress on hold_i or in the cycle after its last flit, while a channel flush is being freed, while
+fewer than three discard jobs fit or more than one link write waits, and for a GAP_DISCARD with all
+set while the drain engine is on that channel. Every accepted command takes effect in the next cycle, so a hold
+that follows it is placed after it.
+
+Each flit of a held item is written to its own cell in the cycle after it arrives. A cell that is not
+the item's first is linked behind the item's previous cell by the write itself. The first cell is
+linked behind the tail of the target chain by the write when the placement appends to a chain (a
+provisional run, a drain list, PLACE_APPEND and PLACE_JOIN). The item is placed when its last flit
+is written. A GAP_COMMIT places a piece of the port's provisional run in the same way, and its links
+go out as link writes. slot and slot_next name runs by gap slot, and the run behind a slot is the
+run that follows that gap.
+
+=================  ======================================================================================================
+Placement          Effect on the runs of the channel
+=================  ======================================================================================================
+PLACE_PROVISIONAL  appended to the port's provisional run, and its first and last cell are entered in the message tables
+PLACE_DRAIN        appended to the drain list of the bank of slot (bit 2), which takes position and epoch if it was empty
+PLACE_APPEND       appended to the run behind slot
+PLACE_PREPEND      put in front of the run behind slot
+PLACE_NEW_RUN      the run behind slot moves behind slot_next, and the item becomes the run behind slot
+PLACE_JOIN         the run behind slot, the item and the run behind slot_next become one run behind slot
+PLACE_FREE         freed
+=================  ======================================================================================================
 
 ===============  ====================================================================================================
 Command          Effect
 ===============  ====================================================================================================
-GAP_COMMIT       links messages first to last of the port's provisional run as place says, or frees them (PLACE_FREE)
-GAP_DRAIN        appends the run behind slot to the channel's drain list, position and epoch given for the drain
-GAP_DISCARD      frees the port's provisional run, the run behind slot, or every chain of the channel (all)
+GAP_COMMIT       places messages first to last of the port's provisional run as place says. Messages are numbered
+                 from 0 in the order in which they were held, and the run ends with the commit of its last message
+GAP_DRAIN        appends the run behind slot to the drain list of the slot's bank, with position (the run's first
+                 position) and epoch taken when the list was empty
+GAP_DISCARD      frees every run and both drain lists of the channel and the provisional runs of its ports (all), or
+                 the port's provisional run (place PLACE_PROVISIONAL), or else the run behind slot
 GAP_TIMER_START  starts timer slot (0 to 3 gap windows, 4 the session timer) for ticks ticks
 GAP_TIMER_STOP   stops timer slot
-GAP_BANK_SWAP    makes the pending bank current and releases its drain list
+GAP_BANK_SWAP    makes the other bank current and releases its drain list, with position and epoch for its items
 ===============  ====================================================================================================
 
-The drain engine stamps drained items with the epoch of their list and computes their positions from
-the run's first position. It applies the drain pause per channel before each item, from
-subscription_i, ring_backlog_i and space_ok_i.
+hfh_gap sends at most one link write per cycle to hfh_buf. A placement can need two (a PLACE_JOIN
+commit links the run before the gap to the piece and the piece to the run after it), so link writes
+that cannot go out at once wait in a queue of four. While the queue holds a link, neither the drain
+engine nor the discard walker issues a read, because the link may be the one that they would
+follow.
 
-Deadlines sit in a timer RAM of five entries per channel (four gap windows and the session timer)
-with one more bit than a tick count, so any 16-bit setting compares correctly. The scanner must read
-two entries per cycle, because the 320 entries of 64 channels then take 160 cycles, which is within
-the shortest tick period of 256 cycles. An expiry is therefore posted no later than 160 cycles after
-its tick. An event waits in a small queue until hfh_seq takes it, and each slot has at most one
-event in flight.
+Drain engine
+^^^^^^^^^^^^
 
-=================  ===  =====================================  ===========================================================================================
-Port               Dir  Type                                   Description
-=================  ===  =====================================  ===========================================================================================
-tick_i             in   logic                                  timer tick
-hold_i             in   hfh_hold_t                             held items and their placement (hold_valid_i), no ready
-gap_cmd_i          in   hfh_gap_cmd_t                          from hfh_seq (gap_cmd_valid_i, gap_cmd_ready_o)
-gap_event_o        out  hfh_gap_event_t                        timer expiry or drain report (gap_event_valid_o, gap_event_ready_i)
-drain_flit_o       out  hfh_flit_t                             drained items (drain_valid_o, drain_ready_i), free output cycle
-subscription_i     in   hfh_subscription_t [CFG.num_channels]  ring masks for the drain pause
-ring_backlog_i     in   logic [CFG.num_rings]                  queue_backlog_o of hfh_fanout
-space_ok_i         in   logic [CFG.num_rings]                  space_ok_o of hfh_ring, data rings
-cell_write_o       out  hfh_cell_write_t                       cell data, descriptor and the link to set (cell_write_valid_o), no ready
-cell_write_cell_i  in   logic [CellW-1:0]                      cell allocated to the write, same cycle
-link_write_o       out  hfh_link_write_t                       link of a chain join (link_write_valid_o), no ready
-cell_read_cell_o   out  logic [CellW-1:0]                      cell to read (cell_read_valid_o, cell_read_ready_i), low when the other lane holds the bank
-cell_link_i        in   logic [CellW-1:0]                      link of the cell read in the previous cycle
-cell_data_i        in   hfh_cell_t                             cell data and descriptor (cell_data_valid_i), data valid two cycles after the read
-cell_free_o        out  hfh_cell_free_t                        cell and its channel (cell_free_valid_o), no ready
-=================  ===  =====================================  ===========================================================================================
+The drain engine serves one channel at a time, taken round robin among the channels whose current
+drain list holds cells and that are not paused. It reads the list's head cell, and the link that
+returns in the next cycle addresses the next read at once, so a list is read at one cell per cycle.
+The read of the list's tail cell empties the list. An append in the same cycle starts the list afresh
+from the appended chain, and a list that the engine has emptied stays open, so a later append
+continues it. The engine leaves a channel at an item boundary when the list is empty, when the
+channel is paused, or after 32 cells when another channel waits. It learns where an item ends from
+the length in the descriptor of the item's first cell, which returns two cycles after the read, so
+on leaving it reads any cells still missing from the item in progress.
+
+Returned cells become flits in an output queue of four flits, and a read is issued only while the
+queue has room for it and for the reads in flight. Each cell is freed in the cycle its data returns.
+A drained item is a MESSAGE item with the line, timestamp, length, index, packet flags and packet
+flit bound of its descriptor, the epoch of its list, packet_mode from the channel's profile, and
+position and position_last equal to the list's next position. That position starts at the position
+given by the append to an empty list (or by GAP_BANK_SWAP) and advances, modulo the profile's
+sequence width, after every item in message sequencing and after an item with last_in_packet set in
+packet sequencing. The next position is kept per channel, not per bank.
+
+When an item whose last cell was the tail of its list leaves on drain_flit_o, the list is still
+empty, and nothing else of the channel is queued or in flight, the channel's report is set. A report
+becomes one GAP_EVENT_DRAINED event with position set to the list's next position less one, index 0,
+and last_in_packet set in packet sequencing. An append to the list cancels a report that has not yet
+left, so there is at most one per channel. Reports and timer expiries take turns at the event
+output.
+
+Chains to free (PLACE_FREE pieces and discards) enter a queue of 16 jobs. The discard walker follows
+each job's chain from head to tail in the read cycles that the drain engine leaves free and frees
+each cell when its data returns, with the job's channel. A channel flush records the channel's
+chains and clears them in one cycle, and the flush queues them as jobs in the following cycles.
+
+Drain pause
+^^^^^^^^^^^
+
+A channel is paused while a ring in its subscription_i mask has both ring_backlog_i and space_ok_i
+set. A paused channel is not taken by the engine, and a channel that becomes paused is left after
+its item in progress, so other channels keep draining. A channel that has been paused for 2,048
+consecutive cycles while its list holds cells drains without pausing until its list is empty.
+
+Gap windows
+^^^^^^^^^^^
+
+Deadlines sit in two timer RAMs of 17-bit entries, one for the even and one for the odd entries of
+five per channel (four gap windows and the session timer). A deadline is the tick count plus ticks,
+with one more bit than a tick count, so any 16-bit setting compares correctly. The scanner reads one
+row of both RAMs per cycle, two entries, so the 320 entries of 64 channels take 160 cycles, which is
+within the shortest tick period of 256 cycles. An expiry is therefore posted no later than 160
+cycles after its tick. Valid and pending bits sit in flops. An expired entry sets its pending bit
+and clears its valid bit, the lowest pending entry goes to the event output, and GAP_TIMER_START and
+GAP_TIMER_STOP clear a pending bit, so each slot has at most one event in flight. An entry written
+in the cycle its row was read is skipped until the next pass. An expiry already offered on
+gap_event_o cannot be withdrawn, so when its slot is stopped and started again before hfh_seq takes
+it, hfh_seq receives it after the restart. The event carries nothing that tells the two windows
+apart, and this is an open point of hfh_seq and hfh_gap.
+
+The link path (link returned, compared with the list's tail, sent as the next read address) is the
+timing loop of the unit, as it is in hfh_buf.
+
+=================  ===  =======================================  ===========================================================================================
+Port               Dir  Type                                     Description
+=================  ===  =======================================  ===========================================================================================
+tick_i             in   logic                                    timer tick
+hold_i             in   hfh_hold_t                               held items and their placement (hold_valid_i), no ready
+gap_cmd_i          in   hfh_gap_cmd_t                            from hfh_seq (gap_cmd_valid_i, gap_cmd_ready_o)
+gap_event_o        out  hfh_gap_event_t                          timer expiry or drain report (gap_event_valid_o, gap_event_ready_i)
+drain_flit_o       out  hfh_flit_t                               drained items (drain_valid_o, drain_ready_i), free output cycle
+profile_i          in   hfh_profile_t [CFG.num_profiles]         sequence width and packet_sequencing of drained items
+channel_profile_i  in   logic [ProfileW-1:0] [CFG.num_channels]  profile of each channel
+subscription_i     in   hfh_subscription_t [CFG.num_channels]    ring masks for the drain pause
+ring_backlog_i     in   logic [CFG.num_rings]                    queue_backlog_o of hfh_fanout
+space_ok_i         in   logic [CFG.num_rings]                    space_ok_o of hfh_ring, data rings
+cell_write_o       out  hfh_cell_write_t                         cell data, descriptor and the link to set (cell_write_valid_o), no ready
+cell_write_cell_i  in   logic [CellW-1:0]                        cell allocated to the write, same cycle
+link_write_o       out  hfh_link_write_t                         link of a chain join (link_write_valid_o), no ready
+cell_read_cell_o   out  logic [CellW-1:0]                        cell to read (cell_read_valid_o, cell_read_ready_i), low when the other lane holds the bank
+cell_link_i        in   logic [CellW-1:0]                        link of the cell read in the previous cycle
+cell_data_i        in   hfh_cell_t                               cell data and descriptor (cell_data_valid_i), data valid two cycles after the read
+cell_free_o        out  hfh_cell_free_t                          cell and its channel (cell_free_valid_o), no ready
+=================  ===  =======================================  ===========================================================================================
 
 hfh_buf
 ~~~~~~~
 
 hfh_buf holds CFG.num_cells cells of 64 bytes in CFG.num_banks banks of single-port SRAM
-(hfh_ram_sp). Beside each cell's data the bank word holds a 100-bit item descriptor (line,
-timestamp, length, index and packet flags), written with an item's first cell, so a held message
-takes max(1, ceil(length / 64)) cells as the interface specification counts them. Positions are not
-stored, because a run holds consecutive positions and the drain engine counts them.
+(hfh_ram_sp). Beside each cell's data the bank word holds the 108-bit item descriptor
+(hfh_cell_desc_t: line, timestamp, length, index, packet flags and the packet flit bound), which
+hfh_gap writes with every cell and reads from an item's first cell, so a held message takes
+max(1, ceil(length / 64)) cells as the interface specification counts them. Positions are not
+stored, because a run holds consecutive positions and the drain engine counts them. A cell number
+carries its bank in its low bits and its row in the bank above them.
 
 The next-cell links sit in banks of hfh_ram_1r1w beside the cells, with a one-cycle read, so a chain
 is walked at one cell per cycle. The link returns in the cycle after the read and addresses the next
 read at once. Data and descriptor return two cycles after the read. This link path is the timing
-loop of the unit. Each bank keeps its free cells in an index FIFO behind hfh_ram_1r1w, and hands out
-never-used cells from a counter first, so no pass over the free lists is needed after reset.
+loop of the unit. A cell write with link_valid set sets the link of link_address to the written
+cell, and link_write_i sets the link of address to next. The up to four link writes of a cycle enter
+a queue of eight per bank, which writes one per cycle, and a read of a link that waits in the queue
+is served from the queue. A link written in one cycle is read correctly from the next.
+
+Each bank keeps its free rows in an index FIFO behind hfh_ram_1r1w and hands out never-used rows from
+a counter first, so no pass over the free lists is needed after reset. The next free row of each
+bank waits at the head of the bank, a row freed while the head is empty goes there at once, and a
+cell freed in one cycle can be allocated from the next, the first cycle in which the quota counts
+it. Two frees of one bank in a cycle use a staging pair of registers. hfh_gap frees a cell in a fixed
+cycle after its read, and the two lanes never read one bank in the same cycle, so the pair is never
+needed by the lanes alone.
 
 Each lane writes one cell and reads one cell per cycle. A lane's next cell is chosen a cycle ahead
-from the bank with the shortest write queue, and lane 1 avoids lane 0's choice. A write that meets a
-read in its bank waits in that bank's queue of four entries, and a read of a queued cell is served
-from the queue. Two reads of one bank in one cycle are resolved by cell_read_ready_o, with the lanes
-taking turns.
+from the banks with a free cell, the one with the shortest write queue first, from a start that
+rotates with each write, and lane 1 avoids lane 0's choice. A lane without a choice takes the lowest
+bank with a free cell that no other lane has chosen. When the last free cell is another lane's choice
+and that lane does not write in the cycle, the lane takes it, lane 0 first. The quota keeps this
+case rare: when the two lanes ask for the last free cell in one cycle, lane 0 is granted and lane 1
+is refused. A bank's SRAM does one access per cycle and a read takes it first. A write to a bank that
+is read in the cycle or that has writes waiting joins the bank's write queue of four entries, which
+writes its oldest entry in a cycle without a read. A read of a cell in the queue is served from the
+queue, the youngest copy first. Reads of a bank whose write queue is full are held off
+(cell_read_ready_o low), which bounds the queue, and two reads of one bank in one cycle are resolved
+by cell_read_ready_o, with the lanes taking turns. A cell written in one cycle is read correctly from
+the next.
 
-The quota unit keeps each channel's use u in flops and the committed count C, the sum over channels
-of max(u, reserve). A hold of n cells is granted when u + n is at most reserve, or when u + n is at
-most reserve + cap and C + (u + n - max(u, reserve)) is at most the total. The answer is
-combinational from registered counts, and when both lanes ask in one cycle lane 0 is decided first
-and lane 1 sees its effect. A QUOTA_COMMIT loads the channel's reserve and cap, and a lowered value
-takes effect once u has fallen to it. A granted hold always finds a free cell, because C never
-exceeds the total.
+The quota unit keeps each channel's use u, its effective reserve and cap, and the targets of its
+last QUOTA_COMMIT in flops, and the committed count C, the sum over channels of max(u, reserve). A
+hold of n cells is granted when u + n is at most the reserve, or when u + n is at most reserve + cap
+and C + max(u + n, reserve) - max(u, reserve) is at most the total. The answer is combinational from
+registered counts, and when both lanes ask in one cycle lane 0 is decided first and lane 1 sees its
+effect on C. Use grows at the grant and falls by one at each cell_free_i of the channel. A
+QUOTA_COMMIT is always granted and loads reserve_cells and cap_cells of the channel from
+channel_cfg_i as targets. A raised reserve applies at once but only as far as C stays within the
+total, because the check of hfh_regs can be overtaken by grants between the write and the commit
+event, and the rest waits for a later commit. A raised cap applies at once. A lowered reserve or cap
+follows the use down to its target, so it takes effect once u has fallen to it. A granted hold
+always finds a free cell, because C never exceeds the total. A channel is served by one lane, so the
+two lanes never name one channel in a cycle.
+
+Concurrent assertions check the invariants: allocated plus free cells equal CFG.num_cells, no channel
+holds more than its reserve plus cap, C equals the sum it stands for and never exceeds the total,
+and, against a simulation-only map of the allocated cells, no cell is handed out twice and every
+freed cell was allocated.
 
 =================  ===  ====================================  ========================================================================
 Port               Dir  Type                                  Description
@@ -645,14 +943,23 @@ at the head queue_head_bytes_o shows its 32 record bytes. Its fields are those o
 specification (line LINE_BLOCK, delivery-drop flag set, packet flag 0), and its timestamp is time_i
 in the cycle after its pop.
 
-In packet sequencing the first message of a packet reserves 64 flits, half of the queue, and a ring
-that cannot reserve them drops the whole packet. Later messages of the packet use the reservation.
-The unused part is returned at the packet's last message, when another item of the channel arrives,
-or when the ring leaves the channel's mask. A packet of more than 64 flits can therefore reach a
-ring in part, when the queue runs out of room past the reservation. This breaks the whole-packet
-rule of the interface specification and is a known weakness of hfh_fanout.
+In packet sequencing the first message of a packet reserves the packet's whole flit bound, the
+packet_flits that hfh_frame puts on that message (at least the message's own flits), and a ring that
+cannot reserve it drops the whole packet. Later messages of the packet use the reservation. The
+unused part is returned at the packet's last message, at the channel's next item when that is not
+the next message of the same packet (a cut packet, a new packet, a session change), and when the
+ring leaves the channel's mask. Disabling a ring flushes its queues and with them every reservation.
+The contiguity entry holds the reservation and the flits used. Any one message of the packet can be
+as long as the bound, so a packet whose bound x 64 + 32 exceeds the ring's record limit is dropped
+whole at its first message, which in a 4 KiB ring leaves packets of at most 31 flits. A packet
+therefore reaches a ring whole or not at all, and a bound above CFG.queue_beats drops it for every ring. A message beyond the
+bound, which hfh_frame never sends, is charged on its own and cuts the packet when it does not fit.
 
-Queue status is registered. queue_backlog_o[r] is high while either lane queue of ring r holds more
+Queue status is registered. queue_next_bytes_o gives the record after the head one (the item itself
+while a GAP record made here is at the head), so hfh_sched can choose it in the cycle the head is
+popped. It is unknown (queue_next_valid_o low) in the cycle after the head moves, because the item
+RAM reads one entry ahead. queue_present_o and queue_more_o are the item count compared in advance,
+so that hfh_sched starts its choice from single flops. queue_backlog_o[r] is high while either lane queue of ring r holds more
 than half of CFG.queue_beats flits, and it drives the drain pause. A flit can be popped 2 cycles
 after it arrives on the lane input, and a pop returns its flit exactly 2 cycles later. Disabling a
 ring flushes its queues.
@@ -669,7 +976,11 @@ pop_ring_i          in   logic [RingW-1:0]                            ring of th
 pop_lane_i          in   logic                                        lane of the pop
 pop_flit_o          out  hfh_flit_t                                   the popped flit, urgent set per ring (pop_flit_valid_o), 2 cycles after the pop
 queue_items_o       out  logic [7:0] [CFG.num_rings][CFG.num_lanes]   complete items, saturating
+queue_present_o     out  logic [CFG.num_rings][CFG.num_lanes]         at least one complete item
+queue_more_o        out  logic [CFG.num_rings][CFG.num_lanes]         at least two complete items
 queue_head_bytes_o  out  logic [16:0] [CFG.num_rings][CFG.num_lanes]  record bytes of the head item
+queue_next_valid_o  out  logic [CFG.num_rings][CFG.num_lanes]         queue_next_bytes_o is known
+queue_next_bytes_o  out  logic [16:0] [CFG.num_rings][CFG.num_lanes]  record bytes of the record after the head one
 queue_urgent_o      out  logic [CFG.num_rings]                        some queued item of the ring is urgent
 queue_backlog_o     out  logic [CFG.num_rings]                        a lane queue of the ring is over half full
 drop_valid_o        out  logic [CFG.num_rings][CFG.num_lanes]         one pulse per dropped item, per ring and lane
@@ -678,55 +989,67 @@ drop_valid_o        out  logic [CFG.num_rings][CFG.num_lanes]         one pulse 
 hfh_sched
 ~~~~~~~~~
 
-hfh_sched grants one ring at a time to hfh_ring with a byte budget, and hfh_ring reports the bytes
-served when the grant ends. The classes (urgent, guaranteed, weighted), the token buckets and the
-deficit rules are those of the interface specification. Each data ring has an urgent bucket filled
-at urgent_rate_i per tick, and urgent bytes are also charged to the ring's deficit, so rings that
-keep urgent GAP records queued cannot take more than their urgent rate ahead of the guaranteed
-minimums of the others. hfh_regs counts the urgent rates in the rate sum it checks. A ring whose
-space_ok is low is skipped in every class.
+hfh_sched chooses one record per cycle, a ring and one of its lane queues, and pops it from
+hfh_fanout itself. The classes (urgent, guaranteed, weighted), the token buckets and the deficit rules
+are those of the interface specification. Every bucket and deficit is charged with the record's
+bytes in the cycle the record is chosen, so the next choice already sees the charge. Each data ring
+has an urgent bucket filled at urgent_rate_i per tick, and urgent bytes are also charged to the
+ring's deficit, so rings that keep urgent GAP records queued cannot take more than their urgent rate
+ahead of the guaranteed minimums of the others. hfh_regs counts the urgent rates in the rate sum it
+checks.
 
-The request ring is slot CFG.num_rings of ring_cfg_i and space_ok_i, and ring 16 on grant_ring_o and
-served_ring_i. It takes part in the urgent and guaranteed classes and not in the weighted one. The
-budget of a grant depends on its class.
+In the weighted class the ring holding the turn keeps it while its deficit covers its head record.
+When it does not, the turn moves to the next ring with a record, that ring's deficit gains its
+quantum, and its record is chosen in the same cycle when the sum covers it. A queue popped in the
+current cycle still shows the popped record in its registered status, so its next record comes from
+queue_next_bytes_i. A run of records of one ring and records of different rings therefore both go at
+one record start per cycle. Within a ring the two lanes alternate.
 
-===========  =============================================================================================
-Grant        Budget
-===========  =============================================================================================
-urgent       the larger of the ring's urgent bucket and the smallest head record of its two queues
-guaranteed   the larger of the ring's guaranteed bucket and the smallest head record of its two queues
-request      as its class gives, and at least 4,096 bytes
-weighted     the ring's deficit plus its quantum, one grant per visit of the round robin
-===========  =============================================================================================
+hfh_sched keeps a space credit per ring, the host space not yet promised to a chosen record. A record
+is chosen only when the credit covers its bytes plus the largest wrap skip it can cause, which is its
+own bytes less 8, and that sum is taken from the credit in the same cycle. hfh_ring returns the part
+of the skip that was not needed and the space that the host frees (space_return_i), and a ring that is
+off (ring_clear_i) has its credit set to its size less 64. A record is therefore never chosen for a
+ring that cannot take it, and hfh_ring never has to stall or drop one for lack of space.
 
-Because a budget can exceed the bucket, a bucket can fall below zero. Its cap and floor are given in
-the interface specification.
+A record of several flits holds the pop port for its other flits, one per cycle, and no record is
+chosen meanwhile. hold_i stops both, and a ring that is stopped ends a record in progress, because
+its queues are flushed. The pop outputs are registered, and every choice depends only on registered
+inputs and state, so no path runs from the queue status through the choice to the pop.
 
-Grants are pipelined. At 80% load with records spread over 16 rings each grant carries about one
-record, so about 0.6 grants per cycle are needed. hfh_sched therefore issues a grant while earlier
-ones are served, and grants a ring again only after the ring's served report has updated its buckets
-and deficit.
+The request ring is slot CFG.num_rings of ring_cfg_i and of the ring status inputs, and ring 16 on
+pop_ring_o. It takes part in the urgent and guaranteed classes and not in the weighted one. Its
+records are popped from the request buffer of hfh_ring, whose second entry request_next_valid_i
+shows, so request records can also go back to back.
 
-==================  ===  ===========================================  =====================================================
-Port                Dir  Type                                         Description
-==================  ===  ===========================================  =====================================================
-ring_cfg_i          in   hfh_ring_cfg_t [CFG.num_rings+1]             weight, min_rate, enable
-quantum_i           in   logic [15:0]                                 bytes per unit of weight
-urgent_rate_i       in   logic [15:0]                                 urgent bucket rate in bytes per tick, every data ring
-queue_items_i       in   logic [7:0] [CFG.num_rings][CFG.num_lanes]   from hfh_fanout
-queue_head_bytes_i  in   logic [16:0] [CFG.num_rings][CFG.num_lanes]  from hfh_fanout
-queue_urgent_i      in   logic [CFG.num_rings]                        from hfh_fanout
-request_pending_i   in   logic                                        ring 16 holds a record
-space_ok_i          in   logic [CFG.num_rings+1]                      room for the largest record
-tick_i              in   logic                                        bucket refill
-grant_ring_o        out  logic [RingW-1:0]                            granted ring (grant_valid_o)
-grant_urgent_o      out  logic                                        grant in the urgent class
-grant_budget_o      out  logic [16:0]                                 bytes the ring may take
-grant_ready_i       in   logic                                        grant taken
-served_ring_i       in   logic [RingW-1:0]                            ring of the grant (served_valid_i)
-served_bytes_i      in   logic [16:0]                                 record bytes served
-served_urgent_i     in   logic                                        the grant was urgent
-==================  ===  ===========================================  =====================================================
+====================  ===  ===========================================  ================================================================
+Port                  Dir  Type                                         Description
+====================  ===  ===========================================  ================================================================
+ring_cfg_i            in   hfh_ring_cfg_t [CFG.num_rings+1]             weight, min_rate, enable, size_log2
+quantum_i             in   logic [15:0]                                 bytes per unit of weight
+urgent_rate_i         in   logic [15:0]                                 urgent bucket rate in bytes per tick, every data ring
+queue_present_i       in   logic [CFG.num_rings][CFG.num_lanes]         from hfh_fanout
+queue_more_i          in   logic [CFG.num_rings][CFG.num_lanes]         from hfh_fanout
+queue_head_bytes_i    in   logic [16:0] [CFG.num_rings][CFG.num_lanes]  from hfh_fanout
+queue_next_valid_i    in   logic [CFG.num_rings][CFG.num_lanes]         from hfh_fanout
+queue_next_bytes_i    in   logic [16:0] [CFG.num_rings][CFG.num_lanes]  from hfh_fanout
+queue_urgent_i        in   logic [CFG.num_rings]                        from hfh_fanout
+request_pending_i     in   logic                                        ring 16 holds a record
+request_bytes_i       in   logic [16:0]                                 its record bytes
+request_next_valid_i  in   logic                                        a second request record waits
+request_next_bytes_i  in   logic [16:0]                                 its record bytes
+ring_active_i         in   logic [CFG.num_rings+1]                      the ring accepts records
+ring_clear_i          in   logic [CFG.num_rings+1]                      the ring is off, credit reset
+ring_room_i           in   logic [CFG.num_rings+1]                      the ring has staging blocks free
+space_return_i        in   logic [31:0] [CFG.num_rings+1]               space returned to the credit in this cycle
+hold_i                in   logic                                        pop nothing in the next cycle
+tick_i                in   logic                                        bucket refill
+pop_valid_o           out  logic                                        pop one flit
+pop_ring_o            out  logic [RingW-1:0]                            ring of the pop, 16 for the request ring
+pop_lane_o            out  logic                                        lane of the pop
+pop_sop_o             out  logic                                        the pop starts a record
+pop_bytes_o           out  logic [16:0]                                 record bytes of the record (pop_sop_o)
+====================  ===  ===========================================  ================================================================
 
 hfh_ring
 ~~~~~~~~
@@ -737,64 +1060,125 @@ issued in ring order with the ring's own AXI ID, so their write responses return
 order between the two lanes' queues of one ring is free, because a channel's items all pass one
 lane.
 
-The write tracker holds up to 256 outstanding bursts and 256 outstanding beats in all, which allows
-64 four-beat bursts or 256 single-beat ones. Per ring it keeps, in issue order, the end offset of
-each burst and whether a record ends there. A ring's acknowledged pointer is the end of the last
-record all of whose bursts have their responses. A publish waits until the acknowledged pointer
-covers its write pointer, then issues the writeback as a one-beat burst with the ring's ID, and the
-interrupt status is set when the writeback's own response arrives. Writebacks take tracker slots
-like data bursts.
+hfh_ring_pop places records. The tag of each pop (ring, record start, record bytes) reaches its
+action stage one cycle after the pop, and the action stage reads and writes the ring's allocation
+state (write position and staging slot) in the same cycle, so a record of any ring can start in
+every cycle. The state sits in flops, indexed by ring. A record that does not fit before the ring
+end first takes a cycle for its wrap marker. Tags wait in a four-entry buffer while the action stage
+stalls, for a wrap marker or while a ring has four staging blocks in flight, and hold_o stops
+hfh_sched as soon as one tag waits. The flit of a pop arrives two cycles after it and meets its
+group context in hfh_ring_format, so a record's last flit reaches the AW channel at most 4 cycles
+after its pop when a write slot is free. The context (hfh_ring_ctx_t) and the placement events
+(hfh_ring_event_t) between the submodules are structs of hfh_ring_pkg.
+
+The write tracker holds up to 256 outstanding bursts and 512 outstanding beats in all, and the
+global WRITE_LIMIT register lowers either limit. Its fields travel in the write_bursts and
+write_beats fields of ring_cfg_i, and hfh_ring reads those of the request ring's entry, where 0 or a
+value above the limit gives the full limit. A write response frees its slot for the issue decision
+of its own cycle, so a new burst can be valid in the next cycle, and frees its beats one cycle
+later. The tracker takes an issued burst one cycle after the issue decision, when the entry of a
+burst answered in that cycle is back in its free list. Per ring the tracker keeps, in issue order,
+the end offset of each burst and whether a record ends there. A ring's acknowledged pointer is the
+end of the last record all of whose bursts have their responses. A publish waits until the
+acknowledged pointer covers its write pointer, then issues the writeback as a one-beat burst with
+the ring's ID, and the interrupt status is set when the writeback's own response arrives.
+Writebacks take tracker slots like data bursts. b_ready follows the synchronized reset, so it is
+high from the first cycle out of reset.
 
 In low-latency mode a burst is issued as soon as its records are complete and a slot is free,
 waiting records of the ring are packed into it, a free slot goes to the ring with the oldest waiting
 record, and issue is paced so that short bursts leave slots for other rings. In write-combining mode
-each ring stages its bytes in a 256-byte block. Ring 16 takes request flits from hfh_recov. Its
-records are urgent and wait for space instead of being dropped, so request_ready_o falls while ring
-16 lacks space.
+each ring stages its bytes in a 256-byte block. Ring 16 takes request flits from hfh_recov into a
+two-entry buffer. Its records are urgent and wait for space instead of being dropped, so
+request_ready_o falls while the buffer is full.
 
 A SLVERR or DECERR response sets the ring's sticky error and stops the ring as a disable does.
-quiesce_i stops new AW handshakes, and idle_o rises after the last response.
+quiesce_i stops new AW handshakes and new pops, and idle_o rises after the last response.
+
+=====================  ===  ===========================================  ================================================================
+Port                   Dir  Type                                         Description
+=====================  ===  ===========================================  ================================================================
+ring_cfg_i             in   hfh_ring_cfg_t [CFG.num_rings+1]             ring settings, WRITE_LIMIT in the request ring's entry
+read_pointer_i         in   logic [31:0] [CFG.num_rings+1]               host read pointers
+quiesce_i              in   logic                                        issue no new AW
+tick_i                 in   logic                                        publish and combining timers
+time_i                 in   logic [63:0]                                 timestamp of records the block makes
+irq_clear_i            in   logic [CFG.num_rings+1]                      write of 1 to IRQ_STATUS.PUBLISH, for hfh_regs
+pop_valid_i            in   logic                                        pop of hfh_sched
+pop_ring_i             in   logic [RingW-1:0]                            its ring, 16 for the request ring
+pop_sop_i              in   logic                                        the pop starts a record
+pop_bytes_i            in   logic [16:0]                                 record bytes (pop_sop_i)
+pop_flit_i             in   hfh_flit_t                                   popped flit (pop_flit_valid_i), 2 cycles after the pop
+queue_items_i          in   logic [7:0] [CFG.num_rings][CFG.num_lanes]   from hfh_fanout, for space_ok_o
+queue_head_bytes_i     in   logic [16:0] [CFG.num_rings][CFG.num_lanes]  from hfh_fanout, for space_ok_o
+request_flit_i         in   hfh_flit_t                                   request item and payload beat (request_valid_i, request_ready_o)
+m_axi_o                out  axi_req_t                                    AXI4 write master, default hfh_axi_req_t
+m_axi_i                in   axi_rsp_t                                    AXI4 write master, default hfh_axi_rsp_t
+irq_o                  out  logic [CFG.num_rings+1]                      interrupt per ring
+irq_status_o           out  logic [CFG.num_rings+1]                      IRQ_STATUS.PUBLISH, for hfh_regs
+space_ok_o             out  logic [CFG.num_rings+1]                      room for the head records of the ring's queues
+request_pending_o      out  logic                                        ring 16 holds a record
+request_bytes_o        out  logic [16:0]                                 its record bytes
+request_next_valid_o   out  logic                                        a second request record waits
+request_next_bytes_o   out  logic [16:0]                                 its record bytes
+hold_o                 out  logic                                        hfh_sched pops nothing in the next cycle
+ring_room_o            out  logic [CFG.num_rings+1]                      at most two staging blocks of the ring in flight
+space_return_o         out  logic [31:0] [CFG.num_rings+1]               space for the credit of hfh_sched
+ring_active_o          out  logic [CFG.num_rings+1]                      the ring is on and has no write error
+ring_clear_o           out  logic [CFG.num_rings+1]                      the ring is off
+idle_o                 out  logic                                        quiesced and no write outstanding
+active_o               out  logic [CFG.num_rings+1]                      STATUS.ACTIVE, for hfh_regs
+write_pointer_o        out  logic [31:0] [CFG.num_rings+1]               write pointers
+published_pointer_o    out  logic [31:0] [CFG.num_rings+1]               pointer of the last writeback
+publish_o              out  logic [CFG.num_rings+1]                      one pulse per writeback
+record_o               out  logic [CFG.num_rings+1]                      one pulse per record written
+record_bytes_o         out  logic [16:0]                                 record bytes of that record
+error_o                out  logic [CFG.num_rings+1]                      sticky write error
+error_status_o         out  logic [1:0] [CFG.num_rings+1]                ERROR_STATUS.SLVERR and DECERR, for hfh_regs
+=====================  ===  ===========================================  ================================================================
+
+hfh_delivery
+~~~~~~~~~~~~
+
+hfh_delivery holds hfh_fanout, hfh_sched and hfh_ring and connects them, so the top level and the
+delivery tests see only its ports. Ring index CFG.num_rings is the request ring (ring 16 at full
+size). The enable and size_log2 of each data ring's entry of ring_cfg_i go to hfh_fanout. The ring
+statistics of hfh_regs (records, bytes, drops and publishes) come from record_o, record_bytes_o,
+drop_valid_o and publish_o.
 
 ===================  ===  ===========================================  ================================================================
 Port                 Dir  Type                                         Description
 ===================  ===  ===========================================  ================================================================
-ring_cfg_i           in   hfh_ring_cfg_t [CFG.num_rings+1]             ring settings
-read_pointer_i       in   logic [31:0] [CFG.num_rings+1]               host read pointers
-quiesce_i            in   logic                                        issue no new AW
-tick_i               in   logic                                        publish and combining timers
+tick_i               in   logic                                        timer tick
 time_i               in   logic [63:0]                                 timestamp of records the block makes
-irq_clear_i          in   logic [CFG.num_rings+1]                      write of 1 to IRQ_STATUS.PUBLISH, for hfh_regs
-grant_ring_i         in   logic [RingW-1:0]                            granted ring (grant_valid_i)
-grant_urgent_i       in   logic                                        urgent class
-grant_budget_i       in   logic [16:0]                                 bytes the ring may take
-grant_ready_o        out  logic                                        grant taken
-served_ring_o        out  logic [RingW-1:0]                            ring of the grant (served_valid_o)
-served_bytes_o       out  logic [16:0]                                 record bytes served
-served_urgent_o      out  logic                                        the grant was urgent
-pop_ring_o           out  logic [RingW-1:0]                            ring of the pop (pop_valid_o)
-pop_lane_o           out  logic                                        lane of the pop
-pop_flit_i           in   hfh_flit_t                                   popped flit (pop_flit_valid_i), 2 cycles after the pop
-queue_items_i        in   logic [7:0] [CFG.num_rings][CFG.num_lanes]   from hfh_fanout
-queue_head_bytes_i   in   logic [16:0] [CFG.num_rings][CFG.num_lanes]  from hfh_fanout
-request_flit_i       in   hfh_flit_t                                   request item and payload beat (request_valid_i, request_ready_o)
-m_axi_o              out  axi_req_t                                    AXI4 write master, default hfh_axi_req_t
-m_axi_i              in   axi_rsp_t                                    AXI4 write master, default hfh_axi_rsp_t
+lane_valid_i         in   logic [CFG.num_lanes]                        lane output of each hfh_seq, one flit per cycle, never stalled
+lane_flit_i          in   hfh_flit_t [CFG.num_lanes]                   the flit (lane_valid_i), as the hfh_fanout table gives
+request_valid_i      in   logic                                        request record flit of hfh_recov
+request_flit_i       in   hfh_flit_t                                   the flit (request_valid_i, request_ready_o)
+request_ready_o      out  logic                                        request flit taken
+subscription_i       in   hfh_subscription_t [CFG.num_channels]        committed subscriptions
+ring_cfg_i           in   hfh_ring_cfg_t [CFG.num_rings+1]             committed ring settings
+quantum_i            in   logic [15:0]                                 GLOBAL.QUANTUM
+urgent_rate_i        in   logic [15:0]                                 GLOBAL.URGENT_RATE
+read_pointer_i       in   logic [31:0] [CFG.num_rings+1]               READ_POINTER of each ring
+quiesce_i            in   logic                                        CONTROL.QUIESCE
+irq_clear_i          in   logic [CFG.num_rings+1]                      write of 1 to IRQ_STATUS.PUBLISH
+m_axi_o              out  axi_req_t                                    AXI4 write master
+m_axi_i              in   axi_rsp_t                                    AXI4 write master
 irq_o                out  logic [CFG.num_rings+1]                      interrupt per ring
-irq_status_o         out  logic [CFG.num_rings+1]                      IRQ_STATUS.PUBLISH, for hfh_regs
-space_ok_o           out  logic [CFG.num_rings+1]                      room for the largest record
-request_pending_o    out  logic                                        ring 16 holds a record
-idle_o               out  logic                                        quiesced and no write outstanding
-active_o             out  logic [CFG.num_rings+1]                      STATUS.ACTIVE, for hfh_regs
-write_pointer_o      out  logic [31:0] [CFG.num_rings+1]               write pointers
-published_pointer_o  out  logic [31:0] [CFG.num_rings+1]               pointer of the last writeback
-publish_o            out  logic [CFG.num_rings+1]                      one pulse per writeback
-record_o             out  logic [CFG.num_rings+1]                      one pulse per record written
-record_bytes_o       out  logic [16:0]                                 record bytes of that record
-error_o              out  logic [CFG.num_rings+1]                      sticky write error
-error_status_o       out  logic [1:0] [CFG.num_rings+1]                ERROR_STATUS.SLVERR and DECERR, for hfh_regs
+irq_status_o         out  logic [CFG.num_rings+1]                      IRQ_STATUS.PUBLISH
+space_ok_o           out  logic [CFG.num_rings+1]                      as hfh_ring's, for the drain pause and for hfh_recov (ring 16)
+ring_backlog_o       out  logic [CFG.num_rings]                        queue_backlog_o of hfh_fanout, for the drain pause of hfh_gap
+idle_o               out  logic                                        STATUS.IDLE
+active_o             out  logic [CFG.num_rings+1]                      STATUS.ACTIVE
+write_pointer_o      out  logic [31:0] [CFG.num_rings+1]               WRITE_POINTER
+published_pointer_o  out  logic [31:0] [CFG.num_rings+1]               PUBLISHED_POINTER
+publish_o            out  logic [CFG.num_rings+1]                      one pulse per writeback issued
+record_o             out  logic [CFG.num_rings+1]                      one pulse per record written, at most one ring per cycle
+record_bytes_o       out  logic [16:0]                                 padded record bytes of that record
+error_status_o       out  logic [1:0] [CFG.num_rings+1]                ERROR_STATUS.SLVERR (bit 0) and DECERR (bit 1)
+drop_valid_o         out  logic [CFG.num_rings][CFG.num_lanes]         one pulse per item dropped for a ring, per lane
 ===================  ===  ===========================================  ================================================================
-
-The ports marked for hfh_regs are needed by its registers. irq_status_o is not yet in the RTL.
 
 Configuration and commit
 ------------------------
@@ -806,17 +1190,76 @@ a commit event between two messages of the channel, which loads enable, arbitrat
 line timeout and gap window into the channel state and sends QUOTA_COMMIT to hfh_buf and
 RECOV_COMMIT to hfh_recov in the same event, so messages judged before the event use the old
 settings and those after it the new ones. The event reports commit_done. hfh_frame reads the profile
-at each packet start, and hfh_fanout reads the subscription at each item start. COMMIT.PENDING
-clears once the lane has reported the event and every port has ended the packet it had in progress
-at the commit, or had none.
+at each packet start, and hfh_fanout reads the subscription at each item start.
 
-hfh_regs runs the checks of the interface specification that refuse an access (value ranges, the
-reservation check against committed_cells_i, the rate rule with the urgent rates, ring state and
-profile use), and the pair check of group inserts. It counts MAC_ERROR only from hfh_rx_parse, so a
-frame that fails after its payload started is counted once. It issues group commands to the ports
-one at a time, generates tick_o and keeps the statistics counters. Counters sit in RAM with a valid
-bit per word in flops, so reset clears them at once, and each source of increments has its own
-counter bank, so no increment is lost when several arrive in one cycle.
+hfh_regs is split into a front end and four register units. hfh_regs_lite holds one write, whose AW
+and W may arrive in either order, and one read, and passes one access at a time to the core, the
+write first when both are held. The core registers the decoded block, index and offset, and each
+unit registers its read word and its refusal causes from that held access: hfh_regs_global (global
+and ring registers, tick, rate rule), hfh_regs_port (port registers and group commands),
+hfh_regs_channel (profiles, shadows, committed set and commits) and hfh_regs_stats (counters). The
+checks are those of the interface specification: value ranges and the THRESHOLD floor, the
+reservation check against committed_cells_i, the rate rule with the urgent rates, ring state,
+profile use and busy commands and rings. Six cycles after the decode the core decides. The access is refused if any unit reports a cause, and
+otherwise a write is performed in that cycle by the unit that owns the register. The response
+follows one cycle later, so an access takes about ten cycles from its last handshake to its
+response. The decode, the read mux and the checks are registered in stages of their own, which
+keeps the large register map off the critical paths. The rate sum S is rebuilt from the ring
+settings in three pipeline stages, and the settle time makes sure that the next access is checked
+against the sum that includes the previous write.
+
+Commit
+~~~~~~
+
+The shadows sit in one hfh_ram_1r1w word of 234 bits per channel, with a valid bit per word in
+flops, so an unwritten word reads as 0 after reset. The word of the addressed channel is read in
+every cycle of a channel access, and a shadow write merges its register into that word. COMMIT
+checks the word (VALUE, RESERVE, BUSY), copies it into the committed flops and pulses
+commit_valid_o with the channel. The top routes the pulse to the lane that channel_lane_o names.
+
+A lane answers its commits in the order they were sent, so hfh_regs keeps a FIFO of channels per
+lane and marks the head channel done at each commit_done_i pulse. It also records which bits of
+frame_busy_i were high at the commit. COMMIT.PENDING clears once the lane has answered and each
+recorded bit has been low for at least one cycle. A port whose busy bit stays high across
+back-to-back packets therefore holds PENDING until its first cycle without a packet.
+
+The lane of a channel is the pair of ports that holds its group entries, and it is 0 until the
+channel's first insert. A commit of a channel with no entries goes to lane 0.
+
+Group commands
+~~~~~~~~~~~~~~
+
+A write of GROUP_COMMAND latches the key and target of the port and sets BUSY. One sequencer serves
+the ports one command at a time, in round robin, so the pair check always sees every earlier insert.
+hfh_regs counts the entries of each channel on each pair. An insert of a channel that has entries on
+the other pair completes with status PAIR and is not sent to the port. A delete is sent as a lookup
+followed by the delete, because the port's answer to a delete does not name the channel, and the
+lookup gives the channel whose count falls. A write of operation 0 does nothing.
+
+Statistics
+~~~~~~~~~~
+
+The channel counters have one bank per source of increments, that is one per seq_stat_i entry, four
+per lane. A bank is a RAM of CFG.num_channels words, each holding the ten 32-bit counters of a
+channel. An
+increment is a read-modify-write over three cycles in which the two newer writes are forwarded, so a
+source can count in every cycle. Each bank writes two hfh_ram_1r1w copies, one read by the
+increments and one by register reads, so a register read never waits for traffic. A register read
+adds the words of all eight banks. A valid bit per word and bank, in flops, reads an unwritten word
+as 0, so reset clears the counters at once.
+
+The port, ring and recovery counters are few and sit in flops (1,664, 2,176 and 384 bits). Each has
+an incrementer wide enough for every source that can reach it in one cycle: two drops per ring, and
+one drop from hfh_rx_parse plus one from hfh_frame per port. hfh_regs counts MAC_ERROR and LENGTH only
+from hfh_rx_parse, and takes only FRAME_SPLIT, FRAME_COUNT and OVERRUN from the hfh_frame of a
+port, so a frame that fails after its payload started is counted once. RESPONSE_SPLIT,
+RESPONSE_COUNT and RESPONSE_OVERRUN come from the drop reasons of frame 4, and the split and count
+bits of recov_stat_i are not counted, to avoid counting a response packet twice. Every input that
+counts is registered once before its incrementer.
+
+A rising bit of ring_error_i sets the ring's ERROR_STATUS bit and clears its CONTROL.ENABLE, which
+stops the ring as a disable does. GLOBAL.WRITE_LIMIT travels to hfh_ring in the request ring's entry
+of ring_cfg_o, and the write limit fields of the other entries are 0.
 
 ===================  ===  ======================================================  ===============================================================
 Port                 Dir  Type                                                    Description
@@ -885,7 +1328,7 @@ Unit disabled  Mechanism
 =============  ============================================================================================================
 port           hfh_rx_parse samples port_enable_i at each first beat and drops frames as DISABLED
 channel        commit event: GAP_DISCARD of every chain, RECOV_CANCEL, state cleared, arbiter copies invalidated
-ring           hfh_fanout flushes the queues, hfh_ring takes no grant, waits for its writes, then clears pointers and count
+ring           hfh_fanout flushes the queues, hfh_sched chooses no record of it, hfh_ring waits for its writes, then clears pointers and count
 request ring   hfh_recov answers pending gaps with RECOV_LOST, so every mode acts as NONE
 =============  ============================================================================================================
 
@@ -927,31 +1370,33 @@ channel state               hfh_seq, each         64 x about 2,000 bits         
 arbiter copies              hfh_seq, two each     64 x 145 bits                 16 x 145 bits          hfh_ram_1r1w
 line-health times           hfh_seq, each         128 x 17 bits                 32 x 17 bits           flops
 timers                      hfh_gap, each         2 x 160 x 17 bits             2 x 40 x 17 bits       hfh_ram_1r1w
-run pointers                hfh_gap, each         64 x 280 bits                 16 x 280 bits          hfh_ram_1r1w
-message tables              hfh_gap, two each     512 x 14 bits                 same                   hfh_ram_1r1w
-cells and descriptors       hfh_buf               8 x 2,048 x 612 bits          8 x 128 x 612 bits     hfh_ram_sp
+run pointers                hfh_gap, each         64 x 224 bits                 16 x 224 bits          hfh_ram_1r1w
+message tables              hfh_gap, four each    512 x 14 bits                 same                   hfh_ram_1r1w
+drain list positions        hfh_gap, each         64 x 64 bits                  16 x 64 bits           flops
+cells and descriptors       hfh_buf               8 x 2,048 x 620 bits          8 x 128 x 620 bits     hfh_ram_sp
 cell links                  hfh_buf               8 x 2,048 x 14 bits           8 x 128 x 14 bits      hfh_ram_1r1w
-free cell FIFOs             hfh_buf               8 x 2,048 x 14 bits           8 x 128 x 14 bits      hfh_ram_1r1w
+free cell FIFOs             hfh_buf               8 x 2,048 x 11 bits           8 x 128 x 7 bits       hfh_ram_1r1w
 contexts                    hfh_recov             64 x about 300 bits           16 x about 300 bits    hfh_ram_1r1w
 response buffer             hfh_recov, per lane   512 x 288 and 512 x 513 bits  same                   hfh_ram_1r1w
 queue beats                 hfh_fanout            32 x 128 x 512 bits           8 x 128 x 512 bits     hfh_ram_1r1w
 queue descriptors           hfh_fanout            32 x 128 x 315 bits           8 x 128 x 315 bits     hfh_ram_1r1w
 queue items                 hfh_fanout            32 x 128 x 28 bits            8 x 128 x 28 bits      hfh_ram_1r1w
-contiguity state            hfh_fanout, per lane  64 x 16 x 82 bits             16 x 4 x 82 bits       hfh_ram_1r1w
+contiguity state            hfh_fanout, per lane  64 x 16 x 91 bits             16 x 4 x 91 bits       hfh_ram_1r1w
 staging blocks              hfh_ring              17 x 2,048 bits               5 x 2,048 bits         hfh_ram_1r1w
 write tracker               hfh_ring              256 x about 48 bits           same                   hfh_ram_1r1w
-statistics counters         hfh_regs              about 800 x 32 bits           about 250 x 32 bits    hfh_ram_1r1w
+channel counters            hfh_regs              8 x 2 x 64 x 320 bits         8 x 2 x 16 x 320 bits  hfh_ram_1r1w
+channel shadows             hfh_regs              64 x 234 bits                 16 x 234 bits          hfh_ram_1r1w
 committed channel settings  hfh_regs              64 x 234 bits                 16 x 234 bits          flops (open)
 ==========================  ====================  ============================  =====================  ============
 
 The queues of hfh_fanout take about 3.50 Mbit at full size and 875 kbit at the pnr size, and its
-contiguity state 168 kbit and 10.5 kbit.
+contiguity state 186 kbit and 11.6 kbit.
 
 The committed channel settings and subscriptions are read by several units in parallel through the
 array ports channel_cfg_i, channel_profile_i and subscription_i, and are held in flops in hfh_regs
 and distributed as arrays. At about 15 kbit in the full configuration they break the 4,096-bit rule.
-This is an open point of hfh_regs, not a settled rule. When hfh_regs is built, the arrays are to
-move behind hfh_ram_1r1w with a read port per consumer, which adds a lookup stage in each reader.
+This is an open point of hfh_regs, not a settled rule. Moving them behind hfh_ram_1r1w needs a read
+port per consumer and a lookup stage in each reader, and is not done.
 The widths marked about are fixed by the RTL of units not built yet.
 
 Budgets
@@ -966,8 +1411,10 @@ carry the two lines of the same channels. Back-to-back delivery at one beat per 
 of a pair reaches 1.23 events per cycle, which the frame FIFOs absorb for one full frame per port at
 a cost in latency.
 
-The AXI master peaks at 163.8 Gb/s. 256 outstanding beats at 1 us write latency sustain 131 Gb/s,
-which is 51.2 bytes per cycle. Following the worst-case link load method of "A Dynamic Hardware
+The AXI master peaks at 163.8 Gb/s. 64 outstanding four-beat bursts at 1 us write latency sustain
+131 Gb/s, which is 51.2 bytes per cycle, when a slot freed by a write response carries a new burst
+at once. With one cycle of turnaround they sustain 130.7 Gb/s, so the block's own turnaround must be
+at most one cycle. Following the worst-case link load method of "A Dynamic Hardware
 Architecture for Future Networks", section 2.3.2 The Total Link Flow Measure, the five sources (four
 ports and the recovery stream) can drive at most five rings at full rate at once, and each lane link
 carries at most three sources. In record bytes that demand exceeds the master link, because a
@@ -977,14 +1424,14 @@ are stated in record bytes, and the rate rule of the interface specification kee
 minimums, the urgent rates and the request ring within the sustained rate.
 
 At 1 us write latency a slot is reused every 320 cycles, so 256 slots allow 0.8 bursts per cycle. At
-80% load of 24-byte messages the block makes 0.6 records per cycle, so even with one record per
-burst about 192 slots are busy on average, and a record waits for a slot only when arrivals bunch.
-The 256-beat limit binds before the 256-burst limit. Within a ring, 48-byte records start at offsets
-0, 48, 32 and 16 modulo 64 in turn, so a record alone in a burst touches 1.5 beats on average and
-single-record bursts need 0.9 beats per cycle against the 0.8 that 256 beats allow. Two records
-packed into one burst take 2.25 beats, so the load fits only when about 45% of records share a burst
-with the next record of their ring. Records must therefore wait to share bursts, which is a risk to
-the latency target below. top_latency measures this wait, and a miss of the target is listed.
+80% load of 24-byte messages the block makes about 0.56 records per cycle, so even with one record
+per burst about 180 slots are busy on average, and a record waits for a slot only when arrivals
+bunch. Within a ring, 48-byte records start at offsets 0, 48, 32 and 16 modulo 64 in turn, so a
+record alone in a burst touches 1.5 beats on average and lone records need about 0.84 beats per
+cycle for about 320 cycles each. A 256-beat limit would make records wait to share bursts with later
+records of their ring, which at 16 rings costs far more than the latency budget, while 512 beats
+leave the W channel as the only limit. Writebacks hold slots like data bursts. Issue is paced only
+when fewer than a thirty-second of the slots or a sixteenth of the beats are free.
 
 Latency is counted from the cycle in which a message's last byte is accepted on the winning port to
 the AW handshake of the burst that carries the first byte of its record. The target is 48 cycles in
@@ -1002,11 +1449,12 @@ hfh_sched                                           2
 hfh_ring to the AW handshake                        4
 total without queueing                              24
 lane arbitration queueing, both ports at line rate  up to 6
-grant and write slot wait, 256 slots at 1 us        up to 10
+write slot wait, paced low-latency bursts           up to 10
 budget                                              40
 ==================================================  ========
 
-The rows leave 8 cycles of margin. The slot row assumes the packing discussed above.
+The rows leave 8 cycles of margin. The slot wait grows with the number of active rings at 1 us write
+latency, so the latency tests report it.
 
 Decisions forced by the protocol models
 ---------------------------------------

@@ -2,8 +2,9 @@ Hibbing-FH design review
 ========================
 
 The plan was reviewed before design work by working concrete cases through it, and the table gives
-the twelve findings of the design review of the plan (D1 to D12) and six further cases found by
-reading the plan (F1 to F6), each with its fix and, in parentheses, the sections of the architecture
+the twelve findings of the design review of the plan (D1 to D12), six further cases found by
+reading the plan (F1 to F6) and five cases of the review of the record-granular delivery change
+(D13 to D17), each with its fix and, in parentheses, the sections of the architecture
 specification that state it.
 
 .. list-table::
@@ -105,3 +106,28 @@ specification that state it.
      - high
      - The write tracker holds 256 bursts and 256 beats and the slot-wait row is recomputed, and the beat limit still needs records packed two to a burst (hfh_ring, Budgets).
      - ring, top_latency (not yet written)
+   * - D13
+     - A 64 KiB ring with largest records of 1,048 bytes, a threshold of 1,056 and no timer or urgent records ran until 1,200 bytes were free, 600 at the tail and 600 at the head. No publish rule fired and the next record fitted neither part, so 64 KiB stayed unpublished while the host waited.
+     - high
+     - hfh_regs refuses a threshold below twice the largest record the ring can hold plus 56, which covers the record, its largest wrap skip and the 64 bytes that stay free (Configuration and commit). The plan's twice the largest record plus a wrap marker did not cover the space rule.
+     - delivery_threshold_floor
+   * - D14
+     - A ring reported 100 bytes free while its deficit covered three 48-byte records, and hfh_sched chose all three in consecutive cycles before the report changed, so hfh_ring had to stall every ring or drop a record without a GAP record.
+     - high
+     - hfh_sched keeps a space credit per ring, charged with the record and its largest wrap skip when it chooses the record and refilled by hfh_ring (hfh_sched).
+     - delivery_space_credit
+   * - D15
+     - In packet mode a frame of 40 messages was cut after 12. Its 40-flit reservation was released only at a last item that never came, and after four such frames no packet fitted the 128-flit queue.
+     - high
+     - The reservation is the packet's flit bound from hfh_frame and is also released at the channel's next item that is not the packet's next message and at a channel or ring disable (hfh_fanout).
+     - delivery_cut_packet, fanout
+   * - D16
+     - At 80% load of 24-byte messages the block made about 0.56 records per cycle, and with 64 four-beat slots each held about 320 cycles every burst had to carry about three records of one ring, which at 16 rings took about 80 cycles to collect.
+     - high
+     - The write tracker allows 256 bursts and 512 beats, each lowered by WRITE_LIMIT, and the latency target is measured with the channels spread over 16 low-latency rings (hfh_ring, Budgets).
+     - delivery_perf at 4 and 16 rings, which misses the delivery rows of the budget at 16 rings; top_latency, not yet written
+   * - D17
+     - A 20,000-message gap filled, and its drain ran at up to 0.7 items per cycle into a ring that also took another channel of the lane and was served about 0.55 records per cycle, so the queue filled in about 430 cycles and the other channel's messages were dropped.
+     - high
+     - The drain pauses while a subscribed ring that still makes progress has that lane's queue over its backlog mark, and a ring that made no progress for the pause limit no longer holds drains (Progress rules).
+     - top_isolation and top_drain_pause, not yet written

@@ -96,11 +96,13 @@ Field       Value
 ``strb``    set for the bytes written, see `Bursts`_
 ==========  ==========================================================
 
-``b_ready`` is high at all times out of reset. A response of OKAY or EXOKAY
-completes a burst, and SLVERR or DECERR is a write error (see `Write errors`_).
-At most 256 bursts and 256 beats are outstanding at once over all IDs, so the
-interconnect must accept 64 four-beat bursts or 256 single-beat bursts in
-flight. A burst is outstanding from its AW handshake until its write response.
+``b_ready`` is high at all times out of reset, from the first cycle after
+``rst_ni`` rises. A response of OKAY or EXOKAY completes a burst, and SLVERR or
+DECERR is a write error (see `Write errors`_). At most 256 bursts and 512 beats
+are outstanding at once over all IDs, and ``WRITE_LIMIT`` lowers either limit
+for an interconnect that accepts fewer. A burst is outstanding from its AW
+handshake until its write response, and the slot of a burst whose response is
+accepted in one cycle can carry a new AW from the next cycle.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -445,9 +447,13 @@ without error, the pending messages of the packet are judged again in packet
 order, as if they arrived in the cycle of the close, and their effects are
 applied. When the packet is aborted, its provisional messages and their effects
 are discarded, and their positions stay open for the other line or recovery.
-Messages at E of the current session are never provisional. A packet holds at
-most 512 provisional messages. Its later messages that would be provisional
-are refused and counted in REFUSED, and their positions stay open.
+Messages at E of the current session are never provisional. Once a message of
+a packet is provisional, the later messages of the packet are provisional too,
+except a message at E, which is delivered and makes the packet's earlier
+provisional messages duplicates. A packet holds at most 512 provisional
+messages. Its later messages that would be provisional are refused and counted
+in REFUSED, and their positions stay open. The same holds for the rest of a
+packet after one of its provisional messages was refused by the buffer quota.
 
 As a consequence, when one line's packet holds positions above H, a copy of
 those positions from the other line that reaches E first is delivered first,
@@ -627,7 +633,8 @@ Ring queues
 Each data ring has a queue per lane of ``CFG.queue_beats`` (128) flits. An item
 takes one flit per 64 bytes of payload, and at least one. An item fits a ring
 when its queue has room for all its flits when it starts, and its record bytes
-are at most the ring size less 64. An item that does not fit is dropped for that
+are at most half the ring size less 32 (the rule of `Geometry and pointers`_),
+for example 2,016 bytes in a 4 KiB ring. An item that does not fit is dropped for that
 ring alone, and ``RING.DROPS`` counts it. Items of other rings and channels are
 not affected, and the queues never hold up sequencing. A message longer than
 8,192 bytes never fits a queue and so is never delivered.
@@ -657,7 +664,11 @@ from the stored one, and when the ring is enabled. GAP records made here have
 line 3, flag bit 4 (delivery drop) set and the packet-sequencing flag clear, and
 their timestamp is ``time_i`` when they are read from the queue for writing. A
 ring drops whole packets of a channel that uses packet sequencing, deciding at
-the packet's first message, and then its GAP record names packet numbers. A
+the packet's first message, which reserves room for the whole packet, and then
+its GAP record names packet numbers. A packet that is cut short returns the
+room it did not use at the channel's next item. Because any one message of a
+packet can be as long as the packet's flit bound, a packet whose bound x 64 + 32
+exceeds the ring's record limit is dropped whole at its first message. A
 ring that drops any item between SNAP_BEGIN and SNAP_END drops the rest of the
 snapshot, and before its next item writes a GAP record naming the replaced
 range.
@@ -665,7 +676,8 @@ range.
 Scheduler
 ~~~~~~~~~
 
-One ring at a time is granted the ring writer. Classes are served in this order.
+One record is chosen at a time, and a record of several flits is written
+before the next one is chosen. Classes are served in this order.
 
 1. Urgent. Data rings whose queue holds an urgent record, and the request ring
    while it holds a record, in round robin by ring index with the request ring
@@ -675,8 +687,10 @@ One ring at a time is granted the ring writer. Classes are served in this order.
 2. Guaranteed. Rings whose guaranteed token bucket is positive, in round robin.
    The bucket gains ``MIN_RATE`` bytes per tick.
 3. Weighted. Deficit weighted round robin over data rings by record bytes, with
-   a quantum of ``WEIGHT`` x ``GLOBAL.QUANTUM`` bytes. A ring of weight 0 takes
-   no share. The request ring is not served in this class.
+   a quantum of ``WEIGHT`` x ``GLOBAL.QUANTUM`` bytes. A ring keeps its turn
+   while its deficit covers its next record, and the next ring's record can
+   follow in the cycle the turn moves. A ring of weight 0 takes no share. The
+   request ring is not served in this class.
 
 Bytes served in the urgent class are taken from the urgent bucket. Every byte
 served, in any class, is taken from the guaranteed bucket, and every byte served
@@ -685,8 +699,8 @@ against the weighted share. The urgent bucket holds at most 16,384 bytes and
 never less than -131,072, because one grant can serve more than the bucket
 holds. The guaranteed bucket holds at most 16 x ``MIN_RATE`` bytes and never
 more than 65,536. A ring whose queues are empty loses its deficit. A ring whose
-host space cannot take the record at the head of its queues is skipped in every
-class, so a full ring never holds a grant. Guarantees are stated in record
+host space cannot take its next record is skipped in every class (see
+`Geometry and pointers`_), so a full ring never holds up the others. Guarantees are stated in record
 bytes, and the sum of guarantees is limited by the rate rule of `Refused
 accesses`_. The request ring is served only while ``URGENT_RATE`` or its
 ``MIN_RATE`` is above 0.
@@ -807,13 +821,15 @@ multiples of 8. With used = (write - read) mod size, equal pointers mean an
 empty ring. Enabling a ring sets its write pointer, read pointer, published
 pointer and publish count to 0.
 
-A record of *n* record bytes is written when used + *n* is at most size - 64.
-When the record does not fit before the ring end, the wrap marker is written
-first, when used + (size - write) is at most size - 64, and the record follows
-at offset 0 under the first rule. So the ring never fills completely, and a
-record of at most size - 64 bytes always fits once the host has caught up. A
-record is written when all its bytes have been placed into bursts or into the
-staging block, and the write pointer then moves past it.
+A record of *n* record bytes is taken for a ring when used + promised + 2 x
+*n* - 8 is at most size - 64, where promised counts the same sum for the
+records already taken and not yet written, and 2 x *n* - 8 is the record plus
+the largest wrap skip it can cause. When the record does not fit before the ring
+end, the wrap marker is written first and the record follows at offset 0. So the
+ring never fills completely, and a record of at most (size - 56) / 2 bytes
+always fits once the host has caught up. A record is written when all its bytes
+have been placed into bursts or into the staging block, and the write pointer
+then moves past it.
 
 The host consumes records from its read pointer up to the published pointer and
 writes its new read pointer to ``READ_POINTER``. Bits 2:0 and the bits at and
@@ -856,18 +872,27 @@ Networks", section 2.4.3 Ring Buffer.
    started, and the publish starts when it expires after ``PUBLISH_TIMER``
    ticks. A value of 0 disables this rule.
 2. Free space. After a record is written, size - used is below ``THRESHOLD``.
-   A value of 0 disables this rule.
+   A value of 0 disables this rule. A nonzero value below twice the largest
+   record the ring can hold plus 56 is refused (VALUE). A record needs its own
+   bytes, its largest wrap skip (its bytes less 8) and the 64 bytes that always
+   stay free, so at this floor a ring whose next record does not fit has already
+   published every record it holds. The largest record is the smaller of 8,216
+   bytes and half the ring size less 32, so the floor is 4,088 bytes for a 4 KiB
+   ring and 16,488 bytes from 32 KiB up.
 3. Urgent. A record with the urgent flag is written.
 
-A publish covers the write pointer at the moment it starts. It waits until every
-burst holding bytes below that pointer has its write response, and then writes
-the 8-byte writeback value to ``WRITEBACK`` with the ring's AXI ID. The value is
+A publish takes as its target the write pointer at the moment it starts. It
+waits until every burst holding bytes below the target has its write response,
+and then writes the 8-byte writeback value to ``WRITEBACK`` with the ring's AXI
+ID. The value is
 little endian, with the write pointer in bytes 0 to 3 and the publish count in
 bytes 4 to 7. The publish count is the number of publishes since the ring was
-enabled, including this one, so the first writeback carries 1. Publishes that
-start while one is waiting are merged into it, and it then covers the latest
-pointer. Writebacks of a ring are issued in order, and ``PUBLISHED_POINTER``
-holds the pointer of the last one issued.
+enabled, including this one, so the first writeback carries 1. Rules that fire
+while a publish waits are collected into the next publish, which takes its
+target when the waiting one is issued, so every rule that fires is covered by a
+writeback within two write latencies. Writebacks of a ring are issued in order,
+and ``PUBLISHED_POINTER`` holds the pointer of the last one issued. A publish
+never covers a burst whose write response was an error.
 
 The writeback is a one-beat burst with strobes on its 8 bytes. When its
 response arrives, ``IRQ_STATUS.PUBLISH`` is set (see `Interrupts`_). ``WRITEBACK`` must be 8-byte aligned and
@@ -880,7 +905,9 @@ A write response of SLVERR or DECERR to any burst of a ring, writeback included,
 sets the matching bit of the ring's ``ERROR_STATUS`` and stops the ring. The
 ring then behaves as if software had disabled it, and ``CONTROL.ENABLE`` reads
 0. The ring stays stopped until software enables it again, which is allowed
-while the error bit is still set. A stopped ring raises no interrupt.
+while the error bit is still set. A stopped ring raises no interrupt, and a
+writeback response that arrives after the error does not set
+``IRQ_STATUS.PUBLISH``.
 
 Request ring
 ~~~~~~~~~~~~
@@ -994,7 +1021,10 @@ Refused accesses
 ~~~~~~~~~~~~~~~~
 
 A refused access changes nothing except ``GLOBAL.ERROR_STATUS`` and
-``GLOBAL.ERROR_ADDRESS``, and is answered with SLVERR.
+``GLOBAL.ERROR_ADDRESS``, and is answered with SLVERR. It sets the bit of
+every cause in the table that holds, except that an access to an unmapped
+address sets ``UNMAPPED`` alone. ``ERROR_ADDRESS`` holds the byte address of
+the access with bits 1:0 cleared.
 
 ===============  ==================================================================================
 Error bit        Refused access
@@ -1051,7 +1081,7 @@ Offset   Register.Field              Bits     Access  Reset       Description
 0x018    ``TICK_PERIOD``             15:0     RW      320         cycles per tick, 256 to 65,535 (VALUE)
 0x01C    ``QUANTUM``                 15:0     RW      512         DWRR bytes per weight unit, 0 refused (VALUE)
 0x020    ``URGENT_RATE``             15:0     RW      0           urgent bytes per tick for each data ring
-0x024    ``RATE_SUM``                19:0     RO      0           S of the rate rule
+0x024    ``RATE_SUM``                21:0     RO      0           S of the rate rule
 0x028    ``COMMITTED_CELLS``         16:0     RO      0           committed count of the reorder buffer
 0x030    ``ERROR_STATUS.*``          8:0      W1C     0           causes of refused accesses, bits below
 0x034    ``ERROR_ADDRESS``           19:0     RO      0           address of the last refused access
@@ -1067,6 +1097,8 @@ Offset   Register.Field              Bits     Access  Reset       Description
 0x064    ``RESPONSE_COUNT``          31:0     RO      0           response packets dropped as FRAME_COUNT
 0x068    ``RESPONSE_ERROR``          31:0     RO      0           see `Recovery responses`_
 0x06C    ``RESPONSE_OVERRUN``        31:0     RO      0           response packets dropped as OVERRUN
+0x070    ``WRITE_LIMIT.BURSTS``      8:0      RW      256         outstanding bursts, 1 to 256 (VALUE)
+0x070    ``WRITE_LIMIT.BEATS``       25:16    RW      512         outstanding beats, 4 to 512 (VALUE)
 =======  ==========================  =======  ======  ==========  ===============================================
 
 ``ERROR_STATUS`` bits are ``READ_ONLY`` (0), ``UNMAPPED`` (1), ``STROBE`` (2),
@@ -1108,8 +1140,8 @@ Offset   Register.Field              Bits     Access  Reset   Description
 
 The drop counter of reason *d* (``hfh_drop_e``) is at 0x40 + 4 x *d*. Writing
 ``GROUP_COMMAND`` starts the command on the key and target held in the registers
-at that moment, and sets ``BUSY``. The status fields are valid when ``BUSY`` has
-cleared. A command completes within 64 cycles.
+at that moment, and sets ``BUSY``. A write of ``OP`` 0 does nothing. The status
+fields are valid when ``BUSY`` has cleared. A command completes within 64 cycles.
 
 Profile block
 ~~~~~~~~~~~~~
@@ -1228,7 +1260,10 @@ Offset   Register.Field                Bits     Access  Reset    Description
 =======  ============================  =======  ======  =======  =========================================================
 
 Writes of ``MIN_RATE``, ``WEIGHT``, the timers, ``THRESHOLD`` and
-``IRQ_ENABLE`` take effect at once.
+``IRQ_ENABLE`` take effect at once. The floor of a nonzero ``THRESHOLD`` (see
+`Publish`_) follows ``SIZE_LOG2``, so a ``SIZE_LOG2`` write that would leave a
+nonzero ``THRESHOLD`` below the floor of the new size is refused (VALUE) as
+well.
 
 Configuration commit
 --------------------

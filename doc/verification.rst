@@ -40,6 +40,10 @@ The exact comparison requires each ring's records of a channel to equal the mode
 relaxed comparison accepts the model's list with stretches removed, where each removed stretch is
 replaced by one delivery-drop GAP record that names exactly the missed positions and comes just
 before the next record of the channel. Tests state which comparison applies to which rings.
+At the top level the checker also applies a rule of its own to feeds of one session (the first
+packet that closes synchronizes the channel behind a SESSION record, positions then follow in
+order, copies are judged in arrival order and a gap whose window expires with recovery mode NONE
+becomes a GAP record), and a difference between that rule and the model fails the test.
 Independently of the model, the checker verifies each ring's byte stream: wrap markers where a
 record would cross the end, zero padding, the space rule against the read pointers returned, publish
 values at record boundaries, publish counts rising by one, and no published byte without a write
@@ -47,6 +51,10 @@ response.
 
 Testbench
 ---------
+
+The components below are shared by the top-level tests. They sit in dv/tb, and the part of the
+reference model that joins ingress, sequencing and the record layout end to end is
+dv/ref/hfh_ref_top.c.
 
 .. list-table::
    :header-rows: 1
@@ -110,9 +118,9 @@ directed cases.
    * - frame
      - every profile field width and byte order, count and no count, message and packet sequencing, heartbeats, session ids, FRAME_SPLIT, FRAME_COUNT and OVERRUN, the aborted descriptor after one or more messages and none before any, rollback of cut messages, stamps, back-to-back frames under the FIFO assertions, frame 4 with line R
    * - seq_judge
-     - every classification row and every commit piece, heartbeats, arbiter duplicate drops and the copy lag, merge by stamp with ties, forwarding for back-to-back events of one channel, provisional commit and abort, first-packet synchronization, the 512-message table limit
+     - one lane against the sequencing model (dv/ref/hfh_ref_seq.c) and a test-only model of hfh_gap, hfh_buf and hfh_recov (dv/unit/seq_common), comparing every lane item, its bytes and the counter increments per channel: first-packet synchronization, cut-through, duplicates of both lines, fills at the bottom, top and middle of gaps and of a whole gap, the fifth-gap refusal, heartbeats at E and above H with the gap lost at window expiry, provisional abort, the 512-message table limit, a long message ahead of a short one on A (design review D4), A and B aligned at one message per cycle and B two cycles behind (D10, and the forwarding counterexample), then three rounds of random A/B feeds with skew, loss, different packet boundaries per line, heartbeats, A_ONLY and B_ONLY, a 4-byte sequence that wraps and packet sequencing, with beat backpressure, drain pauses and command stalls. Not covered yet: line R items, quota refusals and a reset in mid-traffic
    * - seq_session
-     - session change in each mode, the hold ended by the other line, the timer and line down, stale ids during the hold, the pending bank with its own gaps, a change with a request outstanding, a change while draining
+     - session change with a lagging line in AB mode (design review F2, D6 and the seq_session_lagging_line counterexample), the hold ended by the other line, the session timer and line down, a gap opened while the other line is down, stale ids during the hold, a gap in the new session filled after the change, a change with a request outstanding (RECOV_PENDING, then the GAP item and RECOV_CANCEL), a change while a long run drains, A_ONLY, and a frame with a corrupted session id aborted before it can start or change a session (seq_corrupted_session_frame). The open case seq_start_across_session_change is not written
    * - gap_runs
      - holds with each placement, commits of each piece kind, drains with appends in the cycle the list runs empty, DRAINED positions, the drain pause started, cleared and at its 2,048-cycle limit, timers within 160 cycles of their tick, discards
    * - buf_banks
@@ -120,11 +128,23 @@ directed cases.
    * - recov_contexts
      - pending slots with no free context, the lowest free context, credit reservation, header, session and credit checks, query after LAST and after timeout, each row of the retry table, RECOV_LOST against a changed gap, snapshot wait and continue, separate lane buffers
    * - fanout
-     - multicast in the same cycles, reservation at the first flit, per-ring drops with exact GAP records, restart on epoch and enable, whole packets and whole snapshots, urgent flags, the backlog threshold, pop latency, flush on disable
+     - multicast in the same cycles, reservation at the first flit, per-ring drops with exact GAP records that take no queue flit and carry packet flag 0, restart on epoch and enable, whole packets with the flit bound of the first item reserved and the rest released at the last item, at a cut and at a disable, whole snapshots, the record size limit, urgent flags, the record after the head, the backlog threshold, pop latency, flush on disable
    * - sched
-     - class order, the urgent bucket limit and its deficit charge, guaranteed buckets, weighted shares within 3% at unit level, the space_ok skip, pipelined grants
+     - class order, the urgent bucket limit and its deficit charge, guaranteed buckets, weighted shares within 3% at unit level, the space credit skip, one record choice per cycle
    * - ring
-     - record bytes and padding, wrap marker and exact end, the space rule, bursts of at most four beats inside 256 bytes with exact strobes, 256 bursts and 256 beats outstanding, per-ring order, the three publish rules and publish order, writeback and interrupt, SLVERR and DECERR, quiesce and idle, disable, write combining, ring 16 waiting for space
+     - record bytes and padding, wrap marker and exact end, the space rule, bursts of at most four beats inside 256 bytes with exact strobes, 256 bursts and 512 beats outstanding, per-ring order, the three publish rules and publish order, writeback and interrupt, SLVERR and DECERR, quiesce and idle, disable, write combining, ring 16 waiting for space
+   * - delivery_perf
+     - hfh_delivery at 80% load (0.56 records of 48 bytes per cycle) over 4 and over 16 low-latency rings with no drop, latency from the lane input to the AW handshake of the record's first byte against the delivery rows of the latency budget (p99.9 at most 19 cycles), the write rate of 1,024-byte records with WRITE_LIMIT at 64 bursts and with a host that accepts 64 bursts against 131 Gb/s, and the rate with no limit but the block's own, each with the statistics outputs checked against the host
+   * - delivery_fairness
+     - hfh_delivery with 16 saturated rings weighted 1 to 8 twice, each ring's bytes written in two 200,000-cycle windows within 3% of its weighted share
+   * - delivery_threshold_floor
+     - a 64 KiB and a 4 KiB ring with no publish timer and the threshold at its floor, mixed records up to 1,048 bytes across many wraps, no ring stops; then the 64 KiB ring emptied, filled until its free space is just above the floor, and given the largest record
+   * - delivery_publish_urgent
+     - an urgent record every 2 to 8 cycles on one ring for 100,000 cycles at 1 us write latency, each record covered by a writeback issued within two write latencies of the AW of its last byte, no publish over a burst without its response
+   * - delivery_space_credit
+     - a 4 KiB ring kept nearly full by back-to-back bursts of records while its host returns one record's space every 41 cycles, no drop and no overwrite, and the p99.9 latency of three other rings at most 8 cycles above a run without that ring
+   * - delivery_cut_packet
+     - packet mode through hfh_delivery: cut packets with their reservations, then full packets, packets of 120 and 128 flits, a packet of 100 flits with another channel's messages between its own, a session change, a ring leaving the mask and a ring disable in mid-packet, every packet whole or absent and those with room delivered
    * - regs_access
      - every register and access type, each refused access, the commit path and PENDING, the rate rule with urgent rates, the tick, counters with increments from several sources in one cycle, an access in the first cycle after reset
 
@@ -142,11 +162,11 @@ measure the customer's figures, and make test reports each with the test's name.
      - Set-up
      - Checks and target
    * - top_smoke
-     - one port, one channel, one ring
-     - exact comparison of every record
+     - one port, one channel and one ring, set up with the customer's calls, frames at line rate
+     - exact comparison of every record, the ring stream with its wrap markers, and stats(ch)
    * - top_latency
      - 64 channels on both pairs in AB mode, 16 low-latency rings with 4 channels each, 24-byte messages at 80% of line rate on all ports, 1 us write latency
-     - from the accept of the beat holding a message's last byte on the winning line to the AW handshake of the burst carrying its record's first byte, at most 48 cycles for every message after warm-up, with the slot and beat waits reported
+     - from the accept of the beat holding a message's last byte on the winning line to the AW handshake of the burst carrying its record's first byte, at most 48 cycles for every message after warm-up, with the slot and beat waits reported, then again with the channels moved to 4 rings
    * - top_fairness
      - 16 saturated rings weighted 1 to 8 twice, no minimum or urgent rate
      - each ring's record bytes issued in every 200,000-cycle window within 3% of weight / total weight times all bytes issued in the window
@@ -165,12 +185,14 @@ The remaining top-level tests cover the corner cases and the review findings.
 
    * - Test
      - Checks
+   * - top_multi
+     - four ports, 32 channels on both pairs in AB, A_ONLY and B_ONLY modes, 16 rings with some channels in two rings, in order, exact comparison
    * - top_ab_split
      - A and B carrying the same messages in different packet boundaries, with and without loss
    * - top_retransmit_overlap
      - a response overlapping both lines' live messages and messages already delivered
    * - top_heartbeat_gap
-     - a heartbeat above H opening a gap with no data behind it, recovered and lost
+     - a heartbeat above H opening a gap with no data behind it, lost on both lines (a GAP record naming the exact range) and filled by the other line
    * - top_session_request
      - a session change while a request is outstanding, with the late response
    * - top_ring_end
@@ -257,8 +279,8 @@ response dropped for each header reason                       hfh_recov     reco
 GAP record after a ring drop, packet and snapshot drop        hfh_fanout    fanout, top_overload
 backlog set and cleared                                       hfh_fanout    fanout
 grant in each class, urgent bucket empty with urgent queued   hfh_sched     sched, top_urgent_overload
-256 bursts and 256 beats outstanding                          hfh_ring      ring, top_latency
-wrap marker, exact end, each publish rule                     hfh_ring      ring, top_ring_end
+256 bursts and 512 beats outstanding                          hfh_ring      ring, top_latency
+wrap marker, exact end, each publish rule                     hfh_ring      ring, delivery_threshold_floor, top_ring_end
 write error, quiesce with writes outstanding                  hfh_ring      ring, top_reset
 each frame check row, stash insert, GROUP_FULL                hfh_rx_parse  rx_parse
 aborted descriptor, OVERRUN                                   hfh_frame     frame, top_back_to_back
