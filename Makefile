@@ -22,7 +22,7 @@ ifneq ($(words $(TESTS)),$(words $(sort $(TESTS))))
 endif
 
 VERILATE := verilator --binary --timing --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -O1 -j 2
+  -Wno-fatal -O1
 
 # slang lists the modules that nothing instantiates, and each of them is checked as a top
 list_tops = sed -n '/^Top level design units:/,/^$$/s/^ \+//p'
@@ -125,7 +125,7 @@ run_test = \
 $(UNIT_TESTS:%=$(BUILD)/test/%/result): $(BUILD)/test/%/result: FORCE
 	@rm -f $@; mkdir -p $(@D)
 	@status=0; \
-	timeout -k 10 $(BUILD_TIMEOUT) $(VERILATE) --top-module tb_$* -Mdir $(@D) \
+	timeout -k 10 $(BUILD_TIMEOUT) $(VERILATE) -j 2 --top-module tb_$* -Mdir $(@D) \
 	  -f dv/unit/$*/files.f > $(@D)/build.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ]; then \
 	  echo no-build > $@; \
@@ -133,11 +133,12 @@ $(UNIT_TESTS:%=$(BUILD)/test/%/result): $(BUILD)/test/%/result: FORCE
 	fi; \
 	$(call run_test,$(@D)/Vtb_$*,)
 
-# tb_top holds every test module of dv/top and starts the one named by +test
+# tb_top holds every test module of dv/top and starts the one named by +test, and its C++ is
+# compiled on every core because the whole block is the longest build of the suite
 $(BUILD)/top/status: FORCE
 	@rm -f $@; mkdir -p $(@D)
 	@status=0; \
-	timeout -k 10 $(TOP_BUILD_TIMEOUT) $(VERILATE) --top-module tb_top -Mdir $(@D) \
+	timeout -k 10 $(TOP_BUILD_TIMEOUT) $(VERILATE) -j $(JOBS) --top-module tb_top -Mdir $(@D) \
 	  -f dv/top/files.f $(sort $(wildcard dv/top/*/tb_*.sv)) \
 	  > $(@D)/build.log 2>&1 || status=$$?; \
 	if [ $$status -eq 0 ]; then echo built > $@; else echo no-build > $@; fi

@@ -45,7 +45,7 @@ specification that state it.
      - A moved to a new session while B still sent the old one, so each B message looked like another change, and the changes back and forth delivered messages twice.
      - high
      - The previous session id is kept and its messages are dropped as stale, and responses are checked against their context's session (Session change, Recovery).
-     - seq_session and top_session_skew, not yet written
+     - seq_session (case lagging line), top_session_skew not yet written
    * - D7
      - With the pool held by other channels, a raised reservation granted holds for which no cell was free.
      - high
@@ -55,7 +55,7 @@ specification that state it.
      - A reset after an AW and two of four W beats left the interconnect expecting two beats and holding responses, which then completed and retired new bursts.
      - high
      - The block reset is ARESETn of both AXI interfaces, QUIESCE drains writes before a reset of the block alone, and the inputs discard up to the next tlast after reset (Reset and disable).
-     - ring, top_reset (not yet written)
+     - top_reset (reset in mid-traffic with the host memory reset alongside, quiesce then reset, an access in the first cycle after reset)
    * - D9
      - A 20,000-message response for lane 0 waited behind lane 0's ports, and lane 1's responses queued behind it in frame 4 until lane 1's channel exhausted its quota.
      - medium
@@ -70,7 +70,7 @@ specification that state it.
      - With one burst per 48-byte record at 80% load, 64 slots were used up in 107 cycles while the first response came at cycle 320, so records waited up to 213 cycles for their AW.
      - high
      - hfh_ring packs waiting records, paces issue and gives a free slot to the oldest waiting record, and the latency budget has a slot-wait row (hfh_ring, Budgets).
-     - ring, top_latency (not yet written)
+     - top_latency, which misses the target (see the README's known issues)
    * - D12
      - Holds and drains on both lanes needed eight link RAM accesses per cycle from a two-port macro.
      - high
@@ -105,7 +105,7 @@ specification that state it.
      - At 1 us write latency 64 slots allow one burst per five cycles, so with 16 low-latency rings each ring got a slot only every 80 cycles, beyond the 48-cycle target.
      - high
      - The write tracker holds 256 bursts and 256 beats and the slot-wait row is recomputed, and the beat limit still needs records packed two to a burst (hfh_ring, Budgets).
-     - ring, top_latency (not yet written)
+     - top_latency, which misses the target (see the README's known issues)
    * - D13
      - A 64 KiB ring with largest records of 1,048 bytes, a threshold of 1,056 and no timer or urgent records ran until 1,200 bytes were free, 600 at the tail and 600 at the head. No publish rule fired and the next record fitted neither part, so 64 KiB stayed unpublished while the host waited.
      - high
@@ -125,7 +125,7 @@ specification that state it.
      - At 80% load of 24-byte messages the block made about 0.56 records per cycle, and with 64 four-beat slots each held about 320 cycles every burst had to carry about three records of one ring, which at 16 rings took about 80 cycles to collect.
      - high
      - The write tracker allows 256 bursts and 512 beats, each lowered by WRITE_LIMIT, and the latency target is measured with the channels spread over 16 low-latency rings (hfh_ring, Budgets).
-     - delivery_perf at 4 and 16 rings, which misses the delivery rows of the budget at 16 rings; top_latency, not yet written
+     - delivery_perf at 4 and 16 rings, which misses the delivery rows of the budget at 16 rings; top_latency, which misses the target at 4 and 16 rings
    * - D17
      - A 20,000-message gap filled, and its drain ran at up to 0.7 items per cycle into a ring that also took another channel of the lane and was served about 0.55 records per cycle, so the queue filled in about 430 cycles and the other channel's messages were dropped.
      - high

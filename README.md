@@ -24,26 +24,30 @@ The block is designed with these features:
 - up to four open gaps per channel, a gap window for the other line, and recovery by retransmission request (64 contexts with timeout and retry) or by snapshot
 - a 1 MiB reorder buffer of 16,384 cells of 64 bytes, with a reserved minimum and a capped share per channel
 - 16 host rings and one request ring, served by deficit weighted round robin with a guaranteed minimum per ring and an urgent class
-- low-latency or write-combining mode per ring, up to 64 outstanding four-beat AXI4 write bursts, publish on timer, free-space threshold or urgent record, and one interrupt per ring
+- low-latency or write-combining mode per ring, up to 256 outstanding AXI4 write bursts of at most four beats and 512 beats in all, publish on timer, free-space threshold or urgent record, and one interrupt per ring
 - AXI4-Lite registers for configuration, tables and statistics
 
 ## Status
 
-Built so far: the package (rtl/hfh_pkg.sv), the RAM wrappers and reset synchronizer, the ingress units hfh_rx_parse and hfh_frame, and the delivery units hfh_fanout, hfh_sched and hfh_ring. Each is lint-clean under both shipped builds and elaborates in Yosys with no latch, loop, undriven or multiply driven net. The sequencing units (hfh_seq, hfh_gap, hfh_buf, hfh_recov), the register block hfh_regs and the top level hfh are specified in doc/ but not built, so no message yet travels from a MAC port to a host ring, and none of the customer's four targets has been measured end to end.
+The top level hfh is built and runs end to end: a message travels from a MAC port through hfh_rx_parse, hfh_frame, the lane arbiter and pipeline of hfh_seq, the provisional run and drain of hfh_gap over hfh_buf, and hfh_delivery (hfh_fanout, hfh_sched, hfh_ring) to its record in a host ring, configured through hfh_regs with the customer's calls. hfh_recov and the fifth hfh_frame on the recovery stream are not built, so recovery mode NONE is the only one that works end to end. make lint and make elab pass with hfh as the only top of both shipped builds.
 
 | unit | tests in make test | state |
 | --- | --- | --- |
 | hfh_ram_1r1w, hfh_ram_sp, hfh_reset_sync | ram_1r1w, ram_sp, reset_sync | pass |
-| hfh_rx_parse | rx_parse (scapy-built pcap feeds, C reference model), rx_parse_smoke | pass |
-| hfh_frame | frame (C reference model), frame_smoke | pass |
+| hfh_rx_parse | rx_parse, rx_parse_smoke | pass |
+| hfh_frame | frame, frame_smoke | pass |
+| hfh_seq | seq_judge, seq_session, seq_smoke | seq_smoke passes, seq_judge and seq_session are listed as known failing |
+| hfh_gap, hfh_buf | gap_smoke, buf_smoke | pass |
+| hfh_regs | regs_smoke | pass |
 | hfh_fanout | fanout, fanout_smoke | fanout_smoke passes, fanout is listed as known failing |
-| hfh_sched | sched, sched_smoke | pass |
+| hfh_sched | sched, sched_smoke | sched_smoke passes, sched is listed as known failing |
 | hfh_ring | ring, ring_smoke | ring_smoke passes, ring is listed as known failing |
-| hfh_fanout, hfh_sched and hfh_ring together | delivery_perf | listed as known failing |
+| hfh_delivery | delivery_cut_packet, delivery_publish_urgent, delivery_space_credit, delivery_threshold_floor, delivery_perf, delivery_fairness | the first four pass, delivery_perf and delivery_fairness are listed as known failing |
+| hfh (whole block) | top_smoke, top_multi, top_ab_split, top_heartbeat_gap, top_ring_end, top_reset, top_latency | top_latency is listed as known failing |
 
-The tests named after a unit alone (rx_parse, frame, fanout, sched, ring, delivery_perf) are written from the specification against the unit's ports, with expected values from the C reference model in dv/ref. The `_smoke` tests carry a model of their own inside the testbench.
+The tests named after a unit or after the block alone (and the delivery_ tests) are written from the specification against the ports, with expected values from the C reference model in dv/ref (ingress, sequencing, fanout and ring writer, and the end-to-end glue of hfh_ref_top.c). The `_smoke` tests carry a model of their own inside the testbench and check the RTL against its designer's reading of the specification. dv/known_failing.txt gives the reason of each known failing test.
 
-The protocol models of sequencing and recovery (dv/model) pass `make model`, with the state counts and run times in doc/protocol.rst. The documents are doc/interface.rst (ports, registers, record formats), doc/architecture.rst (the units), doc/protocol.rst (the models), doc/verification.rst (the test plan) and doc/design_review.rst (the review table). The register header is include/hfh_regs.h.
+The protocol models of sequencing and recovery (dv/model) pass `make model`, with the state counts and run times in doc/protocol.rst (not rerun since the last change of the models). The documents are doc/interface.rst (ports, registers, record formats), doc/architecture.rst (the units), doc/protocol.rst (the models), doc/verification.rst (the test plan) and doc/design_review.rst (the review table). The register header is include/hfh_regs.h.
 
 ## Build and test
 
@@ -74,7 +78,7 @@ Verilator lint waivers are kept in syn/lint_waivers.vlt, each with its reason, a
 
 ## Tests
 
-A test is a folder dv/unit/NAME (or dv/top/NAME) holding `files.f` and a testbench whose top module is `tb_NAME`. The list `files.f` gives one path per line relative to the repository root, RTL first, then testbench files, then any DPI C or C++ files. The test is built by Verilator with `--binary --timing --assert --x-assign unique --x-initial unique` into build/test/NAME and run with `+verilator+seed+1 +verilator+rand+reset+2 +seed=1` (`make test SEED=N` runs another seed). It passes only when the simulation exits with status 0 and its last line is `TEST PASSED`. The lines that Verilator itself prints, which begin with `- `, are not counted. Every testbench has a cycle watchdog, and a failing check calls `$fatal`.
+A unit test is a folder dv/unit/NAME holding `files.f` and a testbench whose top module is `tb_NAME`. The list `files.f` gives one path per line relative to the repository root, RTL first, then testbench files, then any DPI C or C++ files. The test is built by Verilator with `--binary --timing --assert --x-assign unique --x-initial unique` into build/test/NAME and run with `+verilator+seed+1 +verilator+rand+reset+2 +seed=1` (`make test SEED=N` runs another seed). A top-level test is a folder dv/top/NAME holding the test module `tb_NAME`. The top-level tests share one build, tb_top of dv/top/files.f with every test module, because the whole block takes several minutes to build, and each runs as `Vtb_top +test=NAME`. A test passes only when the simulation exits with status 0 and its last line is `TEST PASSED`. The lines that Verilator itself prints, which begin with `- `, are not counted. Every testbench has a cycle watchdog, and a failing check calls `$fatal`.
 
 A test that fails and cannot be fixed at once is listed in dv/known_failing.txt, one test name and its reason per line. It still runs and is reported as known failing, but it does not fail `make test`.
 
@@ -86,45 +90,51 @@ dv/mutants/mutants.tsv holds one-line faults that are deliberately planted in a 
 
 Features not built yet:
 
-- hfh_seq, hfh_gap, hfh_buf, hfh_recov, hfh_regs and the top level hfh. Until they exist there is no end-to-end path, no top-level test, no `make pnr`, and `make synth` synthesizes each built unit on its own instead of the whole block.
-- `make coverage` and `make formal` do not exist yet, and the mutant table holds only the rows of hfh_rx_parse and hfh_frame.
+- hfh_recov and the fifth hfh_frame on the recovery stream. The recovery stream is accepted and discarded, the recovery inputs of both hfh_seq, the request ring input and the recovery counters are tied idle, and a gap in REQUEST or SNAPSHOT mode never closes. Snapshots are not built in hfh_seq either.
+- Packet sequencing in hfh_seq (positions per packet and E with the index), so packet-sequenced channels are misjudged (seq_judge stops at its packet-sequencing channel).
+- The session change of hfh_seq is a reduced form without the pending bank of gap slots: the port whose packet starts the hold waits, and a long hold can back its frames up into an OVERRUN in hfh_frame; a heartbeat of a new session id is dropped; GAP_BANK_SWAP is never sent.
+- The drain pause of hfh_gap releases a ring that makes no progress only at the 2,048-cycle limit of a pause, not by a no-progress detection per ring.
+- Committed channel settings and subscriptions are held in flops in hfh_regs (about 15 kbit at full size) and distributed as arrays, above the 4,096-bit limit for arrays outside the RAM wrappers.
+- `make coverage`, `make formal` and `make pnr` do not exist yet, and the mutant table holds only the rows of hfh_rx_parse and hfh_frame.
 
 Failing tests, listed in dv/known_failing.txt (they run in `make test` and do not fail it):
 
-- fanout: its model still reserves a queue flit for a GAP record made by delivery and sets that record's packet flag, which the specification no longer does, so the model is to be brought up to the specification. Its random packet-mode traffic also shows a packet of a packet-sequenced channel reaching a ring in part, and a packet dropped whole although its ring had room (seen in a scratch run past the first failure).
-- ring: `b_ready` is low in the first cycle out of reset, where the specification keeps it high, and a ring stopped by a write error can still raise its interrupt.
-- delivery_perf: the write-rate and delivery-latency misses below.
+- seq_judge: packet sequencing is not built. seq_session: at its end the test's stand-in for hfh_gap does not stream the new epoch's drain list after the reduced session change, so one item is never released; not yet narrowed down between the stand-in and hfh_seq.
+- sched and ring: their testbenches drive the grant and served ports that the record-granular hfh_sched and hfh_ring no longer have, so they do not build. sched passed before the change.
+- fanout: the test's model lacks the rule that drops a packet whole at its first message when its flit bound exceeds the ring's record limit, and random traffic shows a ring queue two items above the model.
+- delivery_perf and delivery_fairness, and top_latency: the misses listed below.
 
-Open design points:
+Missed targets and open design points:
 
-- A publish that is due while the previous writeback waits for its response is merged into it and moves to the newest pointer, so under steady writes the writeback can be postponed without bound (delivery_perf needed a publish timer of 4 ticks to avoid it). A ring with no publish timer can also stop for good when its unpublished records leave free space above the threshold while the next record does not fit. Both need a rule in the specification.
-
-- A channel that synchronizes while its two lines straddle a session change can adopt the older session and then drop the newer one as stale. The recovery model reproduces it (`make counterexample`), and the specification has no rule for it yet (doc/protocol.rst). Its directed test, seq_start_across_session_change, waits for hfh_seq.
-- hfh_ring has a combinational path from hfh_fanout's queue status to its pop request, which fails the unit's input-to-output timing budget in `make synth-unit UNIT=hfh_ring` (register-to-register paths meet 320 MHz). It must be registered before the units are joined at the top.
-- The delivery path does not keep up with 80% load of 48-byte records spread over 4 or 16 low-latency rings: delivery_perf measures about 36 to 37 bytes per cycle with drops, and record latency far above the 48-cycle budget. One grant serves one ring at a time, and grants must be pipelined to reach about 0.6 records per cycle.
-- The sustained write rate with 64 outstanding four-beat bursts at 1 us write latency is 50.6 to 51.1 bytes per cycle (129.6 to 130.8 Gb/s) against the 131 Gb/s figure, because a slot takes two cycles to turn around after its write response (ring_smoke and delivery_perf).
-- hfh_fanout keeps whole packets per ring by reserving 64 flits at a packet's first message, so a packet longer than 64 flits can still arrive in part when the queue fills past the reservation.
-- The 256-beat limit on outstanding writes binds before the 256 bursts when short records go out alone, so records must share bursts to meet the latency target (doc/architecture.rst, Budgets).
-- hfh_rx_parse delays a payload beat by 4 to 6 cycles depending on how the payload falls across beats, so first arrival between two copies completing within two cycles of each other is decided inside the block and not by the MAC cycle alone.
-- Committed channel settings and subscriptions are planned as flop arrays of about 15 kbit, above the 4,096-bit limit for arrays outside the RAM wrappers. This is open for hfh_regs.
-- The range assertions of hfh_ram_1r1w are not gated by reset, so a unit must keep the read and write enables of a RAM with a depth that is not a power of two low in reset.
-- Mutants M06 (a reset value of a data register in hfh_frame) and M08 (a narrower cast of a clamped deficit in hfh_sched) survive and are waived with their reasons in the table. Both are argued equivalent from the code and not proved with eqy or mcy, and they use up the two waivers allowed.
-- The `_smoke` tests were written by the designers of their units, so they check the RTL against the designer's own reading of the specification.
+- Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 23, p99.9 495, max 1,122 cycles over 16 rings; p50 22, p99.9 293, max 647 over 4 rings) with up to 249 of the 256 bursts outstanding. The delivery path alone (delivery_perf) keeps p99.9 at 14 cycles over 4 rings and reaches 29 cycles over 16 rings against the 19 of its budget rows.
+- Fairness: delivery_fairness gives 16 saturated rings weighted 1 to 8 the same bytes (worst deviation 349% in a 200,000-cycle window), because hfh_sched chooses records faster than the write side drains them, so the write slots and not the weights set the share. hfh_sched alone holds the shares within 0.49% (sched_smoke).
+- Sustained write rate: 64 outstanding four-beat bursts at 1 us write latency give 51.12 bytes per cycle (130.9 Gb/s) against 131 Gb/s when the host accepts 64 bursts (delivery_perf), 50.94 with WRITE_LIMIT at 64 bursts, and 48.2 when a writeback every tick takes host slots.
+- Timing before placement at 320 MHz (make synth-unit): hfh_buf misses by 4,823 ps on the same-cycle quota answer (quota_i through the 64-channel lookup, lane 0 then lane 1); hfh_ring misses by 1,208 ps (ring_cfg_i to space_return_o, the size masks are not registered) and by 108 ps from quiesce_i to hold_o; hfh_sched missed by 33 ps from queue_items_i before its inputs became one-bit flags, which was not measured again; hfh_seq's classify stage holds the 64-bit compares against four gaps, the forwarding mux and the quota round trip in one cycle and is expected to miss (its synthesis finished, its timing analysis did not); hfh_fanout, hfh_gap and the whole block were not synthesized.
+- top_latency with random initial state 3 once read DUP_B one short on one channel with every record correct; not reproduced and not explained.
+- A channel that synchronizes while its two lines straddle a session change can adopt the older session and then drop the newer one as stale. The recovery model reproduces it (`make counterexample`), and the specification has no rule for it yet.
+- A window expiry already offered by hfh_gap cannot be withdrawn, so a slot stopped and restarted before hfh_seq takes the event can end its new window early.
+- A packet close in hfh_seq runs as one follow-up event per piece, and both ports' descriptors of the channel wait meanwhile; a close that found duplicates counts them one per cycle before its port moves on.
+- hfh_frame busy_o, and so COMMIT.PENDING, can stay high across packets while messages under 16 bytes keep its input buffer backed up.
+- The largest record a ring takes is half its size less 32 bytes, and a packet whose flit bound exceeds it is dropped whole, so a 4 KiB ring drops packets of more than 31 flits.
+- hfh_regs is large (201,280 cells before placement at full size), because each channel counter bank is kept in two RAM copies so that register reads never wait.
+- The link-write and free staging queues of hfh_buf and the link queue of hfh_gap rely on assertions, not on a proven bound.
+- hfh_frame delays a payload beat by 4 to 6 cycles depending on how the payload falls across beats, so first arrival between two copies completing within two cycles of each other is decided inside the block and not by the MAC cycle alone.
+- Mutant M06 (a reset value of a data register in hfh_frame) survives and is waived with its reason in the table, argued equivalent from the code and not proved with eqy or mcy. The rows of hfh_sched were retired when the rework removed their lines.
+- The testbench can inject MAC errors, back-to-back frames, write errors and a stopped consumer, but no top-level test uses them yet.
 
 ## Measured results
 
-The four targets of the customer are measured end to end, which needs the top level, so none of them has a figure yet. The figures below are measured at unit level.
-
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency, last byte on the winning line to the record's write address, 80% load, low-latency mode | at most 48 cycles | not measured (needs the top level) | test |
-| fairness, 16 saturated rings weighted 1 to 8, every 200,000-cycle window | within 3% of the weighted share | worst 0.47% in sched, 0.39% through hfh_fanout, hfh_sched and hfh_ring in delivery_perf (2 windows each) | test |
-| isolation, one channel with a 20,000-message gap and one ring stopped | no drop elsewhere, 99.9th-percentile latency grows by at most 8 cycles | not measured (needs the top level) | test |
-| recovery, 1% independent packet loss per line | every message exactly once, in order, no gap record | not measured (needs the top level) | test |
-| sustained write rate, 64 outstanding four-beat bursts at 1 us write latency | 131 Gb/s (51.2 bytes per cycle) | 50.62 bytes per cycle (129.6 Gb/s) in delivery_perf, missed | test |
-| delivery path latency, lane input to AW handshake, 80% load of 48-byte records on 4 rings | 9 cycles plus slot wait (budget of doc/architecture.rst) | p50 729, p99.9 790 cycles, missed with drops | test |
-| protocol models | every state explored, no error, within 300 s each | recovery 459,096 states in 42 s, pipeline 631,135 states in 95 s | model |
-| mutants killed | 30 of 30, at most two waived | 9 drawn for hfh_rx_parse, hfh_frame and hfh_sched: 7 killed, 2 survive and are waived (M06, M08), see dv/mutants/mutants.tsv | mutants-ci |
+| latency, last byte on the winning line to the record's write address, 80% load, low-latency mode | at most 48 cycles | missed: p50 23, p99.9 495, max 1,122 cycles over 16 rings; p50 22, p99.9 293, max 647 over 4 rings (top_latency, seed 1) | test |
+| fairness, 16 saturated rings weighted 1 to 8, every 200,000-cycle window | within 3% of the weighted share | missed through hfh_delivery: worst deviation 349% (delivery_fairness); 0.49% for hfh_sched alone (sched_smoke, a designer test) | test |
+| isolation, one channel with a 20,000-message gap and one ring stopped | no drop elsewhere, 99.9th-percentile latency grows by at most 8 cycles | not measured (needs hfh_recov and top_isolation) | test |
+| recovery, 1% independent packet loss per line | every message exactly once, in order, no gap record | not measured (needs hfh_recov) | test |
+| sustained write rate, 64 outstanding four-beat bursts at 1 us write latency | 131 Gb/s (51.2 bytes per cycle) | missed: 51.12 bytes per cycle (130.9 Gb/s); 60.24 bytes per cycle without the host's limit (delivery_perf) | test |
+| delivery path latency, lane input to AW handshake, 80% load of 48-byte records | 19 cycles of budget rows plus queueing | p50 7, p99.9 14 over 4 rings; p50 8, p99.9 29 over 16 rings (delivery_perf) | test |
+| end to end, one port, one channel, one ring | every record as the model predicts | 1,519 records compared byte for byte with two wraps (top_smoke) | test |
+| protocol models | every state explored, no error, within 300 s each | recovery 459,096 states in 42 s, pipeline 631,135 states in 95 s (not rerun) | model |
+| mutants killed | 30 of 30, at most two waived | 6 rows for hfh_rx_parse and hfh_frame: 5 killed, M06 survives and is waived | mutants-ci |
 | line and branch coverage | 90% | not measured (make coverage does not exist yet) | coverage |
-| full-size timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | worst setup slack hfh_rx_parse +1,302 ps, hfh_frame +487 ps, hfh_sched +57 ps, hfh_ring -1,261 ps (input to output, register to register +908 ps); hfh_fanout had not finished; the whole block not measured (no top level) | synth-unit |
+| timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | worst setup slack hfh_regs +1,093 ps, hfh_rx_parse +1,302 ps, hfh_frame +487 ps (both before their last change), hfh_sched -33 ps, hfh_ring -1,208 ps, hfh_buf -4,823 ps; hfh_seq, hfh_gap, hfh_fanout and the whole block not measured | synth-unit |
 | reduced-size layout, ASAP7 | routed, no DRC violation, no negative setup or hold slack | not run (make pnr does not exist yet) | pnr |
