@@ -12,7 +12,7 @@ module tb_ring;
   localparam int QueueFlits = Cfg.queue_beats;
   localparam int TickPeriod = 320;
   localparam int WatchdogCycles = 900000;
-  localparam int GrantBound = 20000;
+  localparam int HoldBound = 20000;
   localparam int IrqLag = 3;
   localparam int StopLag = 2;
   localparam int PointerWindow = 4;
@@ -37,18 +37,11 @@ module tb_ring;
   logic tick;
   logic [TimeW-1:0] time_value;
   logic irq_clear[Rings];
-  logic grant_valid;
-  logic [RingW-1:0] grant_ring;
-  logic grant_urgent;
-  logic [16:0] grant_budget;
-  logic grant_ready;
-  logic served_valid;
-  logic [RingW-1:0] served_ring;
-  logic [16:0] served_bytes;
-  logic served_urgent;
   logic pop_valid;
   logic [RingW-1:0] pop_ring;
   logic pop_lane;
+  logic pop_sop;
+  logic [16:0] pop_bytes;
   logic pop_flit_valid;
   hfh_flit_t pop_flit;
   logic [7:0] queue_items[DataRings][Lanes];
@@ -61,6 +54,15 @@ module tb_ring;
   logic irq[Rings];
   logic space_ok[Rings];
   logic request_pending;
+  logic [16:0] request_bytes;
+  logic request_next_valid;
+  logic [16:0] request_next_bytes;
+  logic hold;
+  logic ring_room[Rings];
+  logic [31:0] space_return[Rings];
+  logic ring_active[Rings];
+  logic ring_clear[Rings];
+  logic irq_status_port[Rings];
   logic idle;
   logic active[Rings];
   logic [31:0] write_pointer[Rings];
@@ -74,47 +76,48 @@ module tb_ring;
   hfh_ring #(
       .CFG(Cfg)
   ) dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .ring_cfg_i         (ring_cfg),
-      .read_pointer_i     (read_pointer),
-      .quiesce_i          (quiesce),
-      .tick_i             (tick),
-      .time_i             (time_value),
-      .irq_clear_i        (irq_clear),
-      .grant_valid_i      (grant_valid),
-      .grant_ring_i       (grant_ring),
-      .grant_urgent_i     (grant_urgent),
-      .grant_budget_i     (grant_budget),
-      .grant_ready_o      (grant_ready),
-      .served_valid_o     (served_valid),
-      .served_ring_o      (served_ring),
-      .served_bytes_o     (served_bytes),
-      .served_urgent_o    (served_urgent),
-      .pop_valid_o        (pop_valid),
-      .pop_ring_o         (pop_ring),
-      .pop_lane_o         (pop_lane),
-      .pop_flit_valid_i   (pop_flit_valid),
-      .pop_flit_i         (pop_flit),
-      .queue_items_i      (queue_items),
-      .queue_head_bytes_i (queue_head_bytes),
-      .request_valid_i    (request_valid),
-      .request_flit_i     (request_flit),
-      .request_ready_o    (request_ready),
-      .m_axi_o            (m_axi_req),
-      .m_axi_i            (m_axi_rsp),
-      .irq_o              (irq),
-      .space_ok_o         (space_ok),
-      .request_pending_o  (request_pending),
-      .idle_o             (idle),
-      .active_o           (active),
-      .write_pointer_o    (write_pointer),
-      .published_pointer_o(published_pointer),
-      .publish_o          (publish),
-      .record_o           (record_written),
-      .record_bytes_o     (record_bytes),
-      .error_o            (error),
-      .error_status_o     (error_status)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .ring_cfg_i          (ring_cfg),
+      .read_pointer_i      (read_pointer),
+      .quiesce_i           (quiesce),
+      .tick_i              (tick),
+      .time_i              (time_value),
+      .irq_clear_i         (irq_clear),
+      .pop_valid_i         (pop_valid),
+      .pop_ring_i          (pop_ring),
+      .pop_sop_i           (pop_sop),
+      .pop_bytes_i         (pop_bytes),
+      .pop_flit_valid_i    (pop_flit_valid),
+      .pop_flit_i          (pop_flit),
+      .queue_items_i       (queue_items),
+      .queue_head_bytes_i  (queue_head_bytes),
+      .request_valid_i     (request_valid),
+      .request_flit_i      (request_flit),
+      .request_ready_o     (request_ready),
+      .m_axi_o             (m_axi_req),
+      .m_axi_i             (m_axi_rsp),
+      .irq_o               (irq),
+      .space_ok_o          (space_ok),
+      .request_pending_o   (request_pending),
+      .request_bytes_o     (request_bytes),
+      .request_next_valid_o(request_next_valid),
+      .request_next_bytes_o(request_next_bytes),
+      .hold_o              (hold),
+      .ring_room_o         (ring_room),
+      .space_return_o      (space_return),
+      .ring_active_o       (ring_active),
+      .ring_clear_o        (ring_clear),
+      .irq_status_o        (irq_status_port),
+      .idle_o              (idle),
+      .active_o            (active),
+      .write_pointer_o     (write_pointer),
+      .published_pointer_o (published_pointer),
+      .publish_o           (publish),
+      .record_o            (record_written),
+      .record_bytes_o      (record_bytes),
+      .error_o             (error),
+      .error_status_o      (error_status)
   );
 
   always #5 clk = ~clk;
@@ -143,7 +146,7 @@ module tb_ring;
   int request_percent = 0;
   int max_payload[Rings];
   int short_records = 0;
-  int grant_gap = 0;
+  int choice_gap = 0;
   int consume_delay_max = 40;
   bit consumer_stalled[Rings];
   logic [7:0] urgent_kinds[DataRings];
@@ -164,19 +167,17 @@ module tb_ring;
   logic pipe_valid;
   hfh_flit_t pipe_flit;
 
-  // grant driver
-  typedef enum int {
-    GrantIdle,
-    GrantOffer,
-    GrantOpen
-  } grant_state_e;
-  grant_state_e grant_state = GrantIdle;
-  int grant_next = 0;
-  int grant_wait = 0;
-  int grant_start = 0;
-  int served_sum = 0;
-  int grants = 0;
-  int grant_cycles_quiesced = 0;
+  // scheduler emulation: one record at a time on the pop port, with a space credit per ring
+  int choice_next = 0;
+  int choice_wait = 0;
+  int choices = 0;
+  int record_slot = 0;
+  int record_lane = 0;
+  int record_flits_left = 0;
+  int lane_next[DataRings];
+  int request_block_until = 0;
+  longint credit[Rings];
+  int hold_run = 0;
 
   // request stream
   queued_item request_item;
@@ -196,6 +197,7 @@ module tb_ring;
   int boundary_ack[Rings][$];
   int boundary_index[Rings][$];
   int empty_publishes = 0;
+  int merged_publishes = 0;
   int worst_issue = 0;
   int consume_at[Rings];
   int pointer_at[Rings];
@@ -381,9 +383,11 @@ module tb_ring;
       pipe_valid <= 0;
       return;
     end
+    if (ring == RequestRing) begin
+      pipe_valid <= 0;
+      return;
+    end
     if (ring >= DataRings) fail($sformatf("pop of ring %0d", ring));
-    if (grant_state != GrantOpen || int'(grant_ring) != ring)
-      fail($sformatf("pop of ring %0d lane %0d outside a grant of that ring", ring, lane));
     if (queue[ring][lane].size() == 0)
       fail($sformatf("pop of empty queue %0d lane %0d", ring, lane));
     entry = queue[ring][lane][0];
@@ -393,10 +397,7 @@ module tb_ring;
     flit.urgent = entry.urgent;
     flit.item = entry.item;
     flit.data = entry.beat[entry.popped];
-    if (flit.sop) begin
-      model_push(ring, lane, entry);
-      served_sum += hfh_ref_record_bytes(int'(entry.item.kind), int'(entry.item.length));
-    end
+    if (flit.sop) model_push(ring, lane, entry);
     entry.popped++;
     queue_flit_count[ring][lane]--;
     if (entry.popped == entry.flits) begin
@@ -420,86 +421,87 @@ module tb_ring;
     end
   endfunction
 
-  // grants as the scheduler gives them, one at a time
-  function automatic void take_grant();
-    if (grant_state == GrantOffer && grant_valid && grant_ready) begin
-      grant_state = GrantOpen;
-      grant_start = cycle;
-      served_sum  = 0;
-      grants++;
-      grant_valid <= 0;
+  function automatic int credit_reset(input int ring);
+    return ring_size(ring) - 64;
+  endfunction
+
+  // credit as hfh_sched keeps it: returns and clears of this cycle, then the charge of a choice
+  function automatic void track_credit();
+    for (int ring = 0; ring < Rings; ring++) begin
+      credit[ring] += longint'(space_return[ring]);
+      if (ring_clear[ring]) credit[ring] = credit_reset(ring);
+      if (credit[ring] > credit_reset(ring))
+        fail($sformatf("ring %0d returned space beyond its size, credit %0d", ring, credit[ring]));
     end
   endfunction
 
-  function automatic void drive_grants();
-    if (served_valid) begin
-      if (grant_state != GrantOpen) fail("served report without a grant");
-      if (served_ring != grant_ring)
-        fail($sformatf("served ring %0d, granted %0d", served_ring, grant_ring));
-      if (served_bytes > grant_budget)
-        fail($sformatf(
-             "ring %0d served %0d bytes on a budget of %0d", served_ring, served_bytes, grant_budget
-             ));
-      if (served_urgent != grant_urgent)
-        fail($sformatf("served_urgent %0d for a grant with urgent %0d", served_urgent, grant_urgent
-             ));
-      if (int'(grant_ring) < DataRings && int'(served_bytes) != served_sum)
-        fail($sformatf(
-             "ring %0d reports %0d bytes served, its pops total %0d record bytes",
-             grant_ring,
-             served_bytes,
-             served_sum
-             ));
-      if (int'(grant_ring) == RequestRing && served_bytes % 56 != 0)
-        fail($sformatf("request ring reports %0d bytes served", served_bytes));
-      grant_state = GrantIdle;
-      grant_wait  = grant_gap > 0 ? $urandom_range(grant_gap) : 0;
+  function automatic bit choosable(input int ring);
+    return enabled[ring] && !stopped[ring] && ring_active[ring] && ring_room[ring];
+  endfunction
+
+  function automatic void drive_choice();
+    pop_valid <= 0;
+    pop_sop   <= 0;
+    track_credit();
+    if (hold) begin
+      if (!quiesce) hold_run++;
+      if (hold_run > HoldBound) fail($sformatf("hold high for %0d cycles", hold_run));
+      return;
     end
-    if (grant_state == GrantOpen) begin
-      if (quiesce) grant_cycles_quiesced++;
-      if (cycle - grant_start - grant_cycles_quiesced > GrantBound)
-        fail($sformatf("grant of ring %0d open for %0d cycles", grant_ring, cycle - grant_start));
-    end
-    if (grant_state == GrantIdle) begin
-      if (grant_wait > 0) begin
-        grant_wait--;
+    hold_run = 0;
+
+    // further flits of the record in progress, unless its queue was flushed
+    if (record_flits_left > 0) begin
+      if (record_slot < DataRings && queue[record_slot][record_lane].size() == 0)
+        record_flits_left = 0;
+      else begin
+        pop_valid <= 1;
+        pop_ring  <= RingW'(record_slot);
+        pop_lane  <= record_lane[0];
+        record_flits_left--;
         return;
       end
-      for (int step = 0; step < Rings; step++) begin
-        int ring = (grant_next + step) % Rings;
-        bit ready;
-        int head = 0;
-        bit has_urgent = 0;
-        if (!space_ok[ring] || !enabled[ring] || stopped[ring]) continue;
-        if (ring == RequestRing) ready = request_pending;
-        else begin
-          ready = queue_items[ring][0] != 0 || queue_items[ring][1] != 0;
-          for (int lane = 0; lane < Lanes; lane++) begin
-            if (int'(queue_head_bytes[ring][lane]) > head)
-              head = int'(queue_head_bytes[ring][lane]);
-            foreach (queue[ring][lane][i]) if (queue[ring][lane][i].urgent) has_urgent = 1;
-          end
+    end
+    if (choice_wait > 0) begin
+      choice_wait--;
+      return;
+    end
+
+    for (int step = 0; step < Rings; step++) begin
+      int ring = (choice_next + step) % Rings;
+      int lane = 0;
+      int bytes = 0;
+      int flits = 1;
+      if (!choosable(ring)) continue;
+      if (ring == RequestRing) begin
+        if (!request_pending || cycle < request_block_until) continue;
+        bytes = int'(request_bytes);
+        request_block_until = cycle + 3;
+      end else begin
+        bit found = 0;
+        for (int turn = 0; turn < Lanes && !found; turn++) begin
+          lane = (lane_next[ring] + turn) % Lanes;
+          if (queue[ring][lane].size() != 0 && queue[ring][lane][0].popped == 0) found = 1;
         end
-        if (!ready || (ring < DataRings && head == 0)) continue;
-        grant_next = (ring + 1) % Rings;
-        grant_state = GrantOffer;
-        grant_cycles_quiesced = 0;
-        grant_valid  <= 1;
-        grant_ring   <= RingW'(ring);
-        grant_urgent <= ring == RequestRing ? 1'b1 : has_urgent;
-        case ($urandom_range(
-            5
-        ))
-          0: grant_budget <= 17'(ring == RequestRing ? 56 : head);
-          1: grant_budget <= 17'd256;
-          2: grant_budget <= 17'd1024;
-          3: grant_budget <= 17'd4096;
-          4: grant_budget <= 17'd16384;
-          default: grant_budget <= 17'h1ffff;
-        endcase
-        if (ring != RequestRing && head > 256 && $urandom_range(1)) grant_budget <= 17'(head);
-        break;
+        if (!found) continue;
+        bytes = head_bytes(ring, lane);
+        flits = queue[ring][lane][0].flits;
       end
+      if (credit[ring] < longint'(2 * bytes - 8)) continue;
+      credit[ring] -= longint'(2 * bytes - 8);
+      if (ring < DataRings) lane_next[ring] = (lane + 1) % Lanes;
+      choice_next = (ring + 1) % Rings;
+      choice_wait = choice_gap > 0 ? $urandom_range(choice_gap) : 0;
+      choices++;
+      record_slot = ring;
+      record_lane = lane;
+      record_flits_left = flits - 1;
+      pop_valid <= 1;
+      pop_sop   <= 1;
+      pop_ring  <= RingW'(ring);
+      pop_lane  <= lane[0];
+      pop_bytes <= 17'(bytes);
+      break;
     end
   endfunction
 
@@ -788,6 +790,21 @@ module tb_ring;
           started   = at;
         end
       end
+      // a rule that fired while the previous publish waited is carried by this one, whose target
+      // is the write pointer when the previous one was issued; the pointer at that moment is not
+      // recorded here, so any urgent or threshold record since the previous target justifies it (the timer
+      // rule is not carried over)
+      if (!justified && target_index >= 0)
+        for (int i = 0; i < target_index; i++) begin
+          int at = boundary_cycle[ring][i];
+          if (boundary_abs[ring][i] <= previous || at < 0 || at >= wb.aw_cycle) continue;
+          if (boundary_urgent[ring][i] || threshold_due(ring, boundary_abs[ring][i], at) > 0) begin
+            justified = 1;
+            started   = at;
+            merged_publishes++;
+            break;
+          end
+        end
       if (!justified && target_index >= 0)
         fail($sformatf(
              "ring %0d writeback %0d at cycle %0d (pointer %0d) follows no publish rule",
@@ -874,7 +891,7 @@ module tb_ring;
     ring_cfg[ring].combine_timer = TickW'(combine);
     ring_cfg[ring].threshold = 32'(threshold);
     ring_cfg[ring].writeback = WritebackSpace + 64'(ring) * 64'd24;
-    max_payload[ring] = (1 << size_log2) - 64 - RecordHeaderBytes - 8;
+    max_payload[ring] = (1 << (size_log2 - 1)) - 32 - RecordHeaderBytes;
     if (max_payload[ring] > 4096) max_payload[ring] = 4096;
   endfunction
 
@@ -885,13 +902,12 @@ module tb_ring;
       host.step(m_axi_req, cycle, $urandom(), next);
       m_axi_rsp <= next;
       check_issue();
-      take_grant();
       serve_pop();
       // the fanout flushes a disabled ring's queues once the disable has reached it
       for (int ring = 0; ring < DataRings; ring++) if (flush_at[ring] == cycle) flush_queues(ring);
       pop_flit_valid <= pipe_valid;
       pop_flit <= pipe_flit;
-      drive_grants();
+      drive_choice();
       drive_requests();
       watch_outputs();
       watch_state();
@@ -918,11 +934,17 @@ module tb_ring;
     pop_flit_valid = 0;
     pop_flit = '0;
     pipe_flit = '0;
-    grant_state = GrantIdle;
-    grant_valid = 0;
-    grant_ring = '0;
-    grant_urgent = 0;
-    grant_budget = '0;
+    pop_valid = 0;
+    pop_sop = 0;
+    pop_ring = '0;
+    pop_lane = 0;
+    pop_bytes = '0;
+    record_flits_left = 0;
+    choice_wait = 0;
+    hold_run = 0;
+    request_block_until = 0;
+    for (int ring = 0; ring < DataRings; ring++) lane_next[ring] = 0;
+    for (int ring = 0; ring < Rings; ring++) credit[ring] = 0;
     request_valid = 0;
     request_flit = '0;
     request_item = null;
@@ -982,7 +1004,7 @@ module tb_ring;
         if (host.records_read[ring] != record_pulses[ring]) busy = 1;
         if (host.has_news(ring) || consume_at[ring] >= 0 || pointer_at[ring] >= 0) busy = 1;
       end
-      if (grant_state != GrantIdle || host.outstanding_bursts > 0) busy = 1;
+      if (record_flits_left != 0 || host.outstanding_bursts > 0) busy = 1;
       if (!busy) break;
       if (cycle - start > limit) begin
         for (int ring = 0; ring < Rings; ring++)
@@ -1000,8 +1022,8 @@ module tb_ring;
               space_ok[ring],
               host.writebacks[ring].size()
           );
-        $display("grant state %0d ring %0d, %0d bursts outstanding", grant_state, grant_ring,
-                 host.outstanding_bursts);
+        $display("record in progress on ring %0d with %0d flits left, %0d bursts outstanding",
+                 record_slot, record_flits_left, host.outstanding_bursts);
         fail($sformatf("drain not finished after %0d cycles", limit));
       end
     end
@@ -1309,7 +1331,7 @@ module tb_ring;
     host.w_ready_percent = 100;
     host.jitter = 0;
     short_records = 1;
-    grant_gap = 0;
+    choice_gap = 0;
     consume_delay_max = 4;
     for (int ring = 0; ring < DataRings; ring++) disable_ring(ring);
     for (int ring = 0; ring < DataRings; ring++) wait_inactive(ring);
@@ -1346,7 +1368,7 @@ module tb_ring;
     resets_in_traffic++;
     reset_block(4);
 
-    // the first cycle after reset brings an enable, a grant and a request together
+    // the first cycle after reset brings an enable, queued items and a request together
     configure_ring(RequestRing, 12, RING_LOW_LATENCY, 1, 0, 0);
     start_ring(RequestRing);
     random_rings(6, 2);
@@ -1355,11 +1377,6 @@ module tb_ring;
       queue_items[0][lane] = 1;
       queue_head_bytes[0][lane] = 17'(head_bytes(0, lane));
     end
-    grant_valid = 1;
-    grant_ring = '0;
-    grant_urgent = 0;
-    grant_budget = 17'h1ffff;
-    grant_state = GrantOffer;
     request_item = make_request();
     request_valid = 1;
     request_flit = '0;
@@ -1396,10 +1413,11 @@ module tb_ring;
     disable_ring(0);
     wait_inactive(0);
 
-    $display("%0d grants, %0d markers, %0d exact ends, %0d bursts, %0d writebacks", grants,
-             markers_seen, exact_ends, host.bursts_issued, host.writeback_count);
-    $display("publishes: %0d urgent, %0d threshold, %0d timer, %0d without new records",
-             urgent_publishes, threshold_publishes, timer_publishes, empty_publishes);
+    $display("%0d records chosen, %0d markers, %0d exact ends, %0d bursts, %0d writebacks",
+             choices, markers_seen, exact_ends, host.bursts_issued, host.writeback_count);
+    $display(
+        "publishes: %0d urgent, %0d threshold, %0d timer, %0d merged, %0d without new records",
+        urgent_publishes, threshold_publishes, timer_publishes, merged_publishes, empty_publishes);
     $display("longest wait of a writeback after its rule and responses: %0d cycles", worst_issue);
     $display("%0d irq clears met a publish response, %0d write errors, %0d disables with writes",
              clears_raced, errors_seen, disables_with_writes);
