@@ -40,7 +40,7 @@ The top level hfh is built and runs end to end: a message travels from a MAC por
 | hfh_gap, hfh_buf | gap_smoke, buf_smoke | pass |
 | hfh_regs | regs_smoke | pass |
 | hfh_fanout | fanout, fanout_smoke | fanout_smoke passes, fanout is listed as known failing |
-| hfh_sched | sched, sched_smoke | sched_smoke passes, sched is listed as known failing |
+| hfh_sched | sched, sched_smoke | pass |
 | hfh_ring | ring, ring_smoke | ring_smoke passes, ring is listed as known failing |
 | hfh_delivery | delivery_cut_packet, delivery_publish_urgent, delivery_space_credit, delivery_threshold_floor, delivery_perf, delivery_fairness | the first four pass, delivery_perf and delivery_fairness are listed as known failing |
 | hfh (whole block) | top_smoke, top_multi, top_ab_split, top_heartbeat_gap, top_ring_end, top_reset, top_latency | top_latency is listed as known failing |
@@ -100,14 +100,14 @@ Features not built yet:
 Failing tests, listed in dv/known_failing.txt (they run in `make test` and do not fail it):
 
 - seq_judge: packet sequencing is not built. seq_session: at its end the test's stand-in for hfh_gap does not stream the new epoch's drain list after the reduced session change, so one item is never released; not yet narrowed down between the stand-in and hfh_seq.
-- sched and ring: their testbenches drive the grant and served ports that the record-granular hfh_sched and hfh_ring no longer have, so they do not build. sched passed before the change.
+- ring: in random traffic at seed 1 the test's publish monitor ties a writeback to no publish rule (cycle 26,001); not yet narrowed down between the monitor, which does not yet model a timer rule carried into the next publish, and hfh_ring.
 - fanout: the test's model lacks the rule that drops a packet whole at its first message when its flit bound exceeds the ring's record limit, and random traffic shows a ring queue two items above the model.
 - delivery_perf and delivery_fairness, and top_latency: the misses listed below.
 
 Missed targets and open design points:
 
 - Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 23, p99.9 495, max 1,122 cycles over 16 rings; p50 22, p99.9 293, max 647 over 4 rings) with up to 249 of the 256 bursts outstanding. The delivery path alone (delivery_perf) keeps p99.9 at 14 cycles over 4 rings and reaches 29 cycles over 16 rings against the 19 of its budget rows.
-- Fairness: delivery_fairness gives 16 saturated rings weighted 1 to 8 the same bytes (worst deviation 349% in a 200,000-cycle window), because hfh_sched chooses records faster than the write side drains them, so the write slots and not the weights set the share. hfh_sched alone holds the shares within 0.49% (sched_smoke).
+- Fairness: delivery_fairness gives 16 saturated rings weighted 1 to 8 the same bytes (worst deviation 349% in a 200,000-cycle window), because hfh_sched chooses records faster than the write side drains them, so the write slots and not the weights set the share. hfh_sched alone holds the shares within 0.33% (sched).
 - Sustained write rate: 64 outstanding four-beat bursts at 1 us write latency give 51.12 bytes per cycle (130.9 Gb/s) against 131 Gb/s when the host accepts 64 bursts (delivery_perf), 50.94 with WRITE_LIMIT at 64 bursts, and 48.2 when a writeback every tick takes host slots.
 - Timing before placement at 320 MHz (make synth-unit): hfh_buf misses by 4,823 ps on the same-cycle quota answer (quota_i through the 64-channel lookup, lane 0 then lane 1); hfh_ring misses by 1,208 ps (ring_cfg_i to space_return_o, the size masks are not registered) and by 108 ps from quiesce_i to hold_o; hfh_sched missed by 33 ps from queue_items_i before its inputs became one-bit flags, which was not measured again; hfh_seq's classify stage holds the 64-bit compares against four gaps, the forwarding mux and the quota round trip in one cycle and is expected to miss (its synthesis finished, its timing analysis did not); hfh_fanout, hfh_gap and the whole block were not synthesized.
 - top_latency with random initial state 3 once read DUP_B one short on one channel with every record correct; not reproduced and not explained.
@@ -119,7 +119,7 @@ Missed targets and open design points:
 - hfh_regs is large (201,280 cells before placement at full size), because each channel counter bank is kept in two RAM copies so that register reads never wait.
 - The link-write and free staging queues of hfh_buf and the link queue of hfh_gap rely on assertions, not on a proven bound.
 - hfh_frame delays a payload beat by 4 to 6 cycles depending on how the payload falls across beats, so first arrival between two copies completing within two cycles of each other is decided inside the block and not by the MAC cycle alone.
-- Mutant M06 (a reset value of a data register in hfh_frame) survives and is waived with its reason in the table, argued equivalent from the code and not proved with eqy or mcy. The rows of hfh_sched were retired when the rework removed their lines.
+- Mutant M06 (a reset value of a data register in hfh_frame) survives and is waived with its reason in the table, argued equivalent from the code and not proved with eqy or mcy. The rows of hfh_sched were retired when the rework removed their lines, and its new share is not drawn yet although sched passes again.
 - The testbench can inject MAC errors, back-to-back frames, write errors and a stopped consumer, but no top-level test uses them yet.
 
 ## Measured results
@@ -127,7 +127,7 @@ Missed targets and open design points:
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | latency, last byte on the winning line to the record's write address, 80% load, low-latency mode | at most 48 cycles | missed: p50 23, p99.9 495, max 1,122 cycles over 16 rings; p50 22, p99.9 293, max 647 over 4 rings (top_latency, seed 1) | test |
-| fairness, 16 saturated rings weighted 1 to 8, every 200,000-cycle window | within 3% of the weighted share | missed through hfh_delivery: worst deviation 349% (delivery_fairness); 0.49% for hfh_sched alone (sched_smoke, a designer test) | test |
+| fairness, 16 saturated rings weighted 1 to 8, every 200,000-cycle window | within 3% of the weighted share | missed through hfh_delivery: worst deviation 349% (delivery_fairness); 0.33% for hfh_sched alone over two windows (sched) | test |
 | isolation, one channel with a 20,000-message gap and one ring stopped | no drop elsewhere, 99.9th-percentile latency grows by at most 8 cycles | not measured (needs hfh_recov and top_isolation) | test |
 | recovery, 1% independent packet loss per line | every message exactly once, in order, no gap record | not measured (needs hfh_recov) | test |
 | sustained write rate, 64 outstanding four-beat bursts at 1 us write latency | 131 Gb/s (51.2 bytes per cycle) | missed: 51.12 bytes per cycle (130.9 Gb/s); 60.24 bytes per cycle without the host's limit (delivery_perf) | test |
