@@ -36,7 +36,7 @@ The top level hfh is built and runs end to end: a message travels from a MAC por
 | hfh_ram_1r1w, hfh_ram_sp, hfh_reset_sync | ram_1r1w, ram_sp, reset_sync | pass |
 | hfh_rx_parse | rx_parse, rx_parse_smoke | pass |
 | hfh_frame | frame, frame_smoke | pass |
-| hfh_seq | seq_judge, seq_session, seq_smoke | seq_smoke passes, seq_judge and seq_session are listed as known failing |
+| hfh_seq | seq_judge, seq_session, seq_smoke | seq_smoke and seq_session pass, seq_judge is listed as known failing |
 | hfh_gap, hfh_buf | gap_smoke, buf_smoke | pass |
 | hfh_regs | regs_smoke | pass |
 | hfh_fanout | fanout, fanout_smoke | fanout_smoke passes, fanout is listed as known failing |
@@ -99,7 +99,7 @@ Features not built yet:
 
 Failing tests, listed in dv/known_failing.txt (they run in `make test` and do not fail it):
 
-- seq_judge: packet sequencing is not built. seq_session: at its end the test's stand-in for hfh_gap does not stream the new epoch's drain list after the reduced session change, so one item is never released; not yet narrowed down between the stand-in and hfh_seq.
+- seq_judge: packet sequencing is not built.
 - ring: in random traffic at seed 1 the test's publish monitor ties a writeback to no publish rule (cycle 26,001); not yet narrowed down between the monitor, which does not yet model a timer rule carried into the next publish, and hfh_ring.
 - fanout: the test's model lacks the rule that drops a packet whole at its first message when its flit bound exceeds the ring's record limit, and random traffic shows a ring queue two items above the model.
 - delivery_perf and delivery_fairness, and top_latency: the misses listed below.
