@@ -47,7 +47,7 @@ The top level hfh is built and runs end to end: a message travels from a MAC por
 
 The tests named after a unit or after the block alone (and the delivery_ tests) are written from the specification against the ports, with expected values from the C reference model in dv/ref (ingress, sequencing, fanout and ring writer, and the end-to-end glue of hfh_ref_top.c). The `_smoke` tests carry a model of their own inside the testbench and check the RTL against its designer's reading of the specification. dv/known_failing.txt gives the reason of each known failing test.
 
-The protocol models of sequencing and recovery (dv/model) pass `make model`, with the state counts and run times in doc/protocol.rst (not rerun since the last change of the models). The documents are doc/interface.rst (ports, registers, record formats), doc/architecture.rst (the units), doc/protocol.rst (the models), doc/verification.rst (the test plan) and doc/design_review.rst (the review table). The register header is include/hfh_regs.h.
+The protocol models of sequencing and recovery (dv/model) pass `make model`, with the state counts and run times in doc/protocol.rst (the models are unchanged and were not run again). The documents are doc/interface.rst (ports, registers, record formats), doc/architecture.rst (the units), doc/protocol.rst (the models), doc/verification.rst (the test plan) and doc/design_review.rst (the review table). The register header is include/hfh_regs.h.
 
 ## Build and test
 
