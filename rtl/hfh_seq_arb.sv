@@ -92,28 +92,34 @@ module hfh_seq_arb
   // follow-up events
   event_t                           reinject_q       [ReinjectDepth];
   logic   [$clog2(ReinjectDepth):0] reinject_count_q;
-  logic                             reinject_pop;
+
+  // A SNAP_BEGIN that finds its channel draining comes back as a follow-up, so no recovery item
+  // may pass it. Recovery waits until the classify stage has seen it and its follow-up is queued.
+  localparam int unsigned SnapQuiet = 3;
+  logic [           1:0] snap_quiet_q;
+  logic                  snap_picked;
+  logic                  reinject_pop;
 
   // commits without ready
-  logic   [           ChannelW-1:0] commit_q         [  CommitDepth];
-  logic   [              CommitW:0] commit_count_q;
-  logic                             commit_pop;
+  logic [  ChannelW-1:0] commit_q       [CommitDepth];
+  logic [     CommitW:0] commit_count_q;
+  logic                  commit_pop;
 
   // line health
-  logic   [              TickW-1:0] tick_count_q;
-  logic                             line_up_q        [  NumChannels] [2];
-  logic   [              TickW-1:0] line_last_q      [  NumChannels] [2];
-  logic   [         LineIndexW-1:0] scan_q;
-  logic                             down_valid_q;
-  logic   [           ChannelW-1:0] down_channel_q;
-  logic                             down_line_q;
-  logic                             down_pop;
+  logic [     TickW-1:0] tick_count_q;
+  logic                  line_up_q      [NumChannels] [2];
+  logic [     TickW-1:0] line_last_q    [NumChannels] [2];
+  logic [LineIndexW-1:0] scan_q;
+  logic                  down_valid_q;
+  logic [  ChannelW-1:0] down_channel_q;
+  logic                  down_line_q;
+  logic                  down_pop;
 
   // choice
-  logic                             pick_port        [            2];
-  logic                             pick_recovery;
-  logic                             pick_gap;
-  logic                             pick_recov_cmd;
+  logic                  pick_port      [          2];
+  logic                  pick_recovery;
+  logic                  pick_gap;
+  logic                  pick_recov_cmd;
 
   for (genvar p = 0; p < 2; p++) begin : gen_port
     logic load;
@@ -178,9 +184,11 @@ module hfh_seq_arb
       head_drop[p] = head_valid_q[p] && !packet_end && !head_q[p].aborted
           && (head_counted[p]
           || (unused_line && head_q[p].kind inside {KIND_MESSAGE, KIND_HEARTBEAT}))          && (!head_beats[p] || verdict_room_i[p]) && !dup_held[p];
-      head_blocks[p] = head_q[p].kind == KIND_MESSAGE && head_q[p].last_in_packet
+      head_blocks[p] = (head_q[p].kind == KIND_MESSAGE && head_q[p].last_in_packet
           && (!head_q[p].first_in_packet || !copy[p].valid
-          || head_q[p].session != copy[p].session);
+          || head_q[p].session != copy[p].session))
+          || (head_q[p].kind == KIND_HEARTBEAT && head_q[p].line != LINE_R && copy[p].valid
+          && head_q[p].session != copy[p].session);
     end
   end
 
@@ -253,7 +261,7 @@ module hfh_seq_arb
       down_pop = 1'b1;
     end else if (recov_cmd_valid_i) begin
       pick_recov_cmd = 1'b1;
-    end else if (recovery_desc_valid_i
+    end else if (recovery_desc_valid_i && snap_quiet_q == '0 && reinject_count_q == '0
         && (recovery_desc_i.kind inside {KIND_HEARTBEAT, KIND_NONE, KIND_SNAP_BEGIN, KIND_SNAP_END}
         || verdict_room_i[SourceRecovery])) begin
       pick_recovery = 1'b1;
@@ -265,6 +273,20 @@ module hfh_seq_arb
   end
 
   assign recovery_desc_ready_o = pick_recovery;
+
+  assign snap_picked = (pick_recovery && recovery_desc_i.kind == KIND_SNAP_BEGIN)
+      || (reinject_pop && reinject_q[0].kind == EV_MESSAGE
+      && reinject_q[0].message.kind == KIND_SNAP_BEGIN);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_quiet_q <= '0;
+    end else if (snap_picked) begin
+      snap_quiet_q <= 2'(SnapQuiet);
+    end else if (snap_quiet_q != '0) begin
+      snap_quiet_q <= snap_quiet_q - 2'd1;
+    end
+  end
   assign gap_event_ready_o = pick_gap;
   assign recov_cmd_ready_o = pick_recov_cmd;
 

@@ -97,12 +97,49 @@ module hfh_seq_classify
   logic                             kick;
   logic                             emits_item;
 
+  // packet sequencing: E names a packet and the state's index the message expected next in it
+  typedef enum logic [2:0] {
+    PACKET_DUP,
+    PACKET_AT_E,
+    PACKET_REFUSE,
+    PACKET_RUN,
+    PACKET_PIECE
+  } packet_action_e;
+
+  packet_action_e                 packet_action;
+  packet_action_e                 judge;
+  logic                           run_next;
+  logic                           recovery_dup;
+  logic                           packet_step;
+  logic                           gap_counted;
+  logic           [   IndexW-1:0] close_index;
+  logic           [RunCountW-1:0] close_left;
+  logic           [RunCountW-1:0] close_below;
+  logic           [PositionW-1:0] close_after;
+
 
   // a packet with an id that is neither current nor previous starts a run of the new session
-  logic                             fresh_id;
+  logic                           fresh_id;
+  // a line that has not carried the current session cannot start a change
+  logic                           lagging;
+  assign lagging = settings_i.arbitration == ARB_AB && !other_down_i
+      && !st.carried[message.line == LINE_B] && !(st.hold && message.session == st.pending);
+
   assign fresh_id = is_port && st.synced && message.session != st.session
       && !(st.previous_valid && message.session == st.previous)
-      && !(st.hold && message.session != st.pending);
+      && !(st.hold && message.session != st.pending) && !lagging;
+
+  // heartbeat judgment, for a heartbeat event or the close of a heartbeat that waited
+  logic                 heartbeat_judged;
+  logic [PositionW-1:0] heartbeat_position;
+  logic                 heartbeat_at_e;
+  logic                 heartbeat_above;
+  assign heartbeat_position = event_i.kind == EV_CLOSE ? run_i.first : message.position & mask_i;
+  assign heartbeat_at_e = heartbeat_position == expected && !st.draining && !st.heartbeat_done
+      && st.index == '0;
+  assign heartbeat_above = !position_below(
+      heartbeat_position, expected, mask_i
+  ) && ((heartbeat_position - expected) & mask_i) > off_high && gap_counted;
 
   assign st = state_i;
   assign expected = st.expected;
@@ -116,15 +153,28 @@ module hfh_seq_classify
   // so the run is discarded as duplicate and the rest of the packet is judged afresh.
   assign run_cut = is_port && (run_i.open || run_i.refusing) && run_i.channel == event_i.channel
       && st.synced && message.kind == KIND_MESSAGE && message.session == st.session
-      && message.line != LINE_R && region == REGION_AT_E;
+      && message.line != LINE_R && region == REGION_AT_E
+      && (!packet_mode_i || message.index == st.index);
   // A message that skips a position of the run (its predecessor was dropped as a duplicate) is
   // judged as usual unless it would be provisional, and the run still closes with the packet.
   assign run_active = is_port && (run_i.open || run_i.refusing) && run_i.channel == event_i.channel;
+  // In packet sequencing a run stays provisional while its packet lies in a gap or at or above H.
   assign run_break = run_active && run_i.open && !run_i.refusing && !run_cut && st.synced
       && message.kind == KIND_MESSAGE && message.session == st.session && message.line != LINE_R
-      && message.position != ((run_i.first + PositionW'(run_i.count)) & mask_i)
-      && region != REGION_ABOVE;
+      && (packet_mode_i ? region == REGION_DUP
+        || (region == REGION_AT_E && !(st.index == '0 && off_high == '0))
+        : message.position != ((run_i.first + PositionW'(run_i.count)) & mask_i)
+        && region != REGION_ABOVE);
   assign run_continues = run_active && !run_cut && !run_break;
+
+  // the message that extends the port's run
+  assign run_next = packet_mode_i
+      ? (message.position & mask_i) == run_i.first
+        && message.index == run_i.index + IndexW'(run_i.count)
+      : message.position == ((run_i.first + PositionW'(run_i.count)) & mask_i);
+
+  assign recovery_dup = message.line == LINE_R && (!(region inside {REGION_AT_E, REGION_BOTTOM,
+      REGION_JOIN, REGION_TOP, REGION_SPLIT}) || (region == REGION_AT_E && off_high == '0));
 
   // pass a window that is skipped straight to its expiry
   assign open_skip = settings_i.arbitration != ARB_AB || other_down_i
@@ -136,10 +186,56 @@ module hfh_seq_classify
     piece_c  = message.position & mask_i;
     piece_q  = message.position & mask_i;
     open_top = message.position & mask_i;
-    if (event_i.kind == EV_CLOSE) begin
+    if (event_i.kind == EV_CLOSE && packet_mode_i) begin
+      piece_c  = run_i.first;
+      piece_q  = run_i.first;
+      open_top = run_i.first;
+    end else if (event_i.kind == EV_CLOSE) begin
       piece_c  = (run_i.first + PositionW'(run_i.cursor)) & mask_i;
       piece_q  = (run_i.first + PositionW'(run_i.count) - One) & mask_i;
       open_top = piece_c;
+    end
+  end
+
+  // judgment of a packet-sequenced message that continues no run
+  always_comb begin
+    packet_action = PACKET_DUP;
+    case (region)
+      REGION_AT_E: begin
+        if (message.index == st.index) begin
+          packet_action = PACKET_AT_E;
+        end else if (message.index > st.index && st.index == '0 && off_high != '0) begin
+          packet_action = PACKET_REFUSE;
+        end
+      end
+      REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT: begin
+        packet_action = message.index != '0 ? PACKET_REFUSE
+            : message.last_in_packet ? PACKET_PIECE : PACKET_RUN;
+      end
+      REGION_ABOVE: packet_action = message.last_in_packet ? PACKET_PIECE : PACKET_RUN;
+      default: packet_action = PACKET_DUP;
+    endcase
+    if (run_break && packet_action == PACKET_RUN) begin
+      packet_action = PACKET_REFUSE;
+    end
+  end
+
+  // a message at E that does not end its packet leaves E and the gaps alone
+  assign packet_step = packet_mode_i && !message.last_in_packet;
+
+  // A gap opened at E while packet E is part delivered only anchors the run behind it, and the
+  // specification counts no gap there.
+  assign gap_counted = !(st.index != '0 && ((open_top - expected) & mask_i) == One);
+
+  // the close of a packet-sequenced run: messages below the index of E are duplicates
+  assign close_index = run_i.index + IndexW'(run_i.cursor);
+  assign close_left = run_i.count - run_i.cursor;
+  assign close_after = packet_mode_i ? (run_i.first + One) & mask_i
+      : (run_i.first + PositionW'(run_i.count)) & mask_i;
+  always_comb begin
+    close_below = close_left;
+    if (st.index - close_index < IndexW'(close_left)) begin
+      close_below = RunCountW'(st.index - close_index);
     end
   end
 
@@ -195,6 +291,7 @@ module hfh_seq_classify
       .channel_cfg_i   (channel_cfg_i),
       .mask_i          (mask_i),
       .first_sequence_i(first_sequence_i),
+      .packet_mode_i   (packet_mode_i),
       .tick_count_i    (tick_count_i),
       .state_o         (control_state),
       .command_valid_o (control_command_valid),
@@ -211,6 +308,20 @@ module hfh_seq_classify
       .emits_session_o (control_emits_session)
   );
 
+  // the judgment of a message of the current session that does not continue a run
+  always_comb begin
+    if (packet_mode_i && message.line != LINE_R) begin
+      judge = packet_action;
+    end else begin
+      case (region)
+        REGION_AT_E: judge = PACKET_AT_E;
+        REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT: judge = PACKET_PIECE;
+        REGION_ABOVE: judge = (message.last_in_packet || !is_port) ? PACKET_PIECE : PACKET_RUN;
+        default: judge = PACKET_DUP;
+      endcase
+    end
+  end
+
   // The quota request is decided apart from the grant, so that the request does not depend
   // on the answer of hfh_buf in the same cycle.
   always_comb begin
@@ -218,21 +329,18 @@ module hfh_seq_classify
     if (valid_i && event_i.kind == EV_MESSAGE && settings_i.enable && line_used
         && !message.aborted && message.kind == KIND_MESSAGE) begin
       if (run_continues) begin
-        hold_wanted = !run_i.refusing && run_i.count < RunCountW'(ProvisionalDepth)
-            && message.position == ((run_i.first + PositionW'(run_i.count)) & mask_i);
+        hold_wanted = !run_i.refusing && run_i.count < RunCountW'(ProvisionalDepth) && run_next;
       end else if (!st.synced || fresh_id) begin
         hold_wanted = message.line != LINE_R;
       end else if (message.session != st.session) begin
         hold_wanted = 1'b0;
-      end else if (message.line == LINE_R && !(region inside {REGION_AT_E, REGION_BOTTOM,
-          REGION_JOIN, REGION_TOP, REGION_SPLIT}) || (message.line == LINE_R
-          && region == REGION_AT_E && off_high == '0)) begin
+      end else if (recovery_dup) begin
         hold_wanted = 1'b0;
       end else begin
-        case (region)
-          REGION_AT_E: hold_wanted = st.draining;
-          REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT: hold_wanted = piece_ok;
-          REGION_ABOVE: hold_wanted = (message.last_in_packet || !is_port) ? piece_ok : 1'b1;
+        case (judge)
+          PACKET_AT_E: hold_wanted = st.draining;
+          PACKET_PIECE: hold_wanted = piece_ok;
+          PACKET_RUN: hold_wanted = 1'b1;
           default: hold_wanted = 1'b0;
         endcase
       end
@@ -257,6 +365,9 @@ module hfh_seq_classify
     logic                      dup;
     logic                      stale;
     logic                      refused;
+    logic      [   IndexW-1:0] refused_count;
+    logic                      close_free;
+    logic                      close_refuse;
 
     ns              = st;
     run_o           = run_i;
@@ -287,6 +398,7 @@ module hfh_seq_classify
     enable_lines_o       = 1'b0;
     commit_done_o        = 1'b0;
     emits_item           = 1'b0;
+    heartbeat_judged     = 1'b0;
     need_quota_check     = 1'b0;
 
     item                 = '0;
@@ -319,6 +431,9 @@ module hfh_seq_classify
     dup                  = 1'b0;
     stale                = 1'b0;
     refused              = 1'b0;
+    refused_count        = '0;
+    close_free           = 1'b0;
+    close_refuse         = 1'b0;
 
     if (valid_i) begin
       case (event_i.kind)
@@ -347,47 +462,85 @@ module hfh_seq_classify
               ns.epoch            = st.epoch + 8'd1;
               ns.expected         = message.position & mask_i;
               ns.high             = message.position & mask_i;
+              ns.index            = '0;
               ns.heartbeat_done   = 1'b0;
               ns.draining         = 1'b0;
               ns.gaps             = '0;
+              ns.carried          = 2'b01 << (message.line == LINE_B);
               job_valid_o         = 1'b1;
               emits_item          = 1'b1;
-            end else if (message.session != st.session) begin
-              // stale or a new session, which is not built
-            end else if (message.position == expected && !st.draining && !st.heartbeat_done) begin
-              // a heartbeat has no beats, so its item leaves like one the lane makes
-              job_valid_o       = 1'b1;
-              job_o.source      = SourceLane;
-              ns.heartbeat_done = 1'b1;
-            end else if (!position_below(
-                    message.position, expected, mask_i
-                ) && ((message.position - expected) & mask_i) > off_high) begin
-              if (open_ok) begin
-                ns.gaps = open_gaps;
-                ns.high = message.position & mask_i;
-                if (open_new) begin
-                  stat_o.gaps = 1'b1;
-                  if (open_state == GAP_WAITING) begin
-                    command_valid_o[0] = 1'b1;
-                    command_o[0].op    = GAP_TIMER_START;
-                    command_o[0].slot  = {1'b0, free_slot};
-                    command_o[0].ticks = settings_i.gap_window;
-                  end else if (open_state == GAP_REQUESTED) begin
-                    recov_valid_o = 1'b1;
-                    recov_o.kind  = RECOV_PENDING;
-                    recov_o.slot  = free_slot;
-                    recov_o.first = high;
-                    recov_o.last  = (message.position - One) & mask_i;
-                  end
-                end
+            end else if (fresh_id) begin
+              // a heartbeat of a new id is a packet of its own and waits for the change like one
+              run_o            = '0;
+              run_o.channel    = event_i.channel;
+              run_o.fresh      = 1'b1;
+              run_o.heartbeat  = 1'b1;
+              run_o.open       = 1'b1;
+              run_o.closing    = 1'b1;
+              run_o.ends       = 1'b1;
+              run_o.first      = message.position & mask_i;
+              run_o.session    = message.session;
+              run_o.line       = message.line;
+              run_o.timestamp  = message.timestamp;
+              run_write_o      = 1'b1;
+              reinject_valid_o = 1'b1;
+              reinject_o.kind  = EV_CLOSE;
+            end else if (message.session == st.session) begin
+              heartbeat_judged = 1'b1;
+            end
+          end else if (message.kind == KIND_SNAP_BEGIN) begin
+            if (!st.synced || st.snapshot || st.cutting) begin
+              // dropped uncounted
+            end else if (st.draining) begin
+              // the arbiter takes no recovery item while this waits in the follow-up queue
+              reinject_valid_o    = 1'b1;
+              reinject_o.blocking = 1'b0;
+            end else begin
+              ns.snapshot              = 1'b1;
+              job_valid_o              = 1'b1;
+              job_o.source             = SourceLane;
+              job_o.item               = '0;
+              job_o.item.kind          = KIND_SNAP_BEGIN;
+              job_o.item.channel       = event_i.channel;
+              job_o.item.line          = LINE_R;
+              job_o.item.position      = expected;
+              job_o.item.position_last = message.position & mask_i;
+              job_o.item.length        = LengthW'(8);
+              job_o.item.timestamp     = time_i;
+              job_o.item.epoch         = st.epoch;
+              job_o.item.packet_mode   = packet_mode_i;
+            end
+          end else if (message.kind == KIND_SNAP_END) begin
+            if (st.synced && st.snapshot) begin
+              ns.snapshot            = 1'b0;
+              job_valid_o            = 1'b1;
+              job_o.source           = SourceLane;
+              job_o.item             = '0;
+              job_o.item.kind        = KIND_SNAP_END;
+              job_o.item.channel     = event_i.channel;
+              job_o.item.line        = LINE_R;
+              job_o.item.position    = message.position & mask_i;
+              job_o.item.timestamp   = time_i;
+              job_o.item.epoch       = st.epoch;
+              job_o.item.packet_mode = packet_mode_i;
+              // what lies below q + 1 goes in follow-up steps, one gap each
+              if (position_below(expected, (message.position + One) & mask_i, mask_i)) begin
+                ns.cutting = 1'b1;
+                ns.cut     = (message.position + One) & mask_i;
               end
             end
+          end else if (message.kind == KIND_SNAP_MESSAGE) begin
+            if (st.synced && st.snapshot) begin
+              job_valid_o = 1'b1;
+              verdict_o   = VERDICT_OUT;
+            end else begin
+              dup = 1'b1;
+            end
           end else if (message.kind != KIND_MESSAGE) begin
-            // snapshots are not built, their beats are discarded
+            // dropped uncounted
           end else if (run_continues) begin
             // the rest of a packet with a provisional run stays provisional
-            if (run_i.refusing || run_i.count >= RunCountW'(ProvisionalDepth)
-                || message.position != ((run_i.first + PositionW'(run_i.count)) & mask_i)) begin
+            if (run_i.refusing || run_i.count >= RunCountW'(ProvisionalDepth) || !run_next) begin
               refused = 1'b1;
               run_o.refusing = 1'b1;
             end else begin
@@ -396,6 +549,16 @@ module hfh_seq_classify
                 hold        = 1'b1;
                 job_o.place = PLACE_PROVISIONAL;
                 run_o.count = run_i.count + RunCountW'(1);
+                run_o.ends  = message.last_in_packet;
+              end else if (packet_mode_i) begin
+                // a refused packet is recovered whole, so its held messages go too
+                refused_count        = IndexW'(run_i.count) + IndexW'(1);
+                command_valid_o[0]   = run_i.count != '0;
+                command_o[0].op      = GAP_DISCARD;
+                command_o[0].place   = PLACE_PROVISIONAL;
+                command_o[0].channel = run_i.channel;
+                run_o.count          = '0;
+                run_o.refusing       = 1'b1;
               end else begin
                 refused = 1'b1;
                 run_o.refusing = 1'b1;
@@ -420,6 +583,7 @@ module hfh_seq_classify
             run_o.sync    = !st.synced;
             run_o.fresh   = st.synced;
             run_o.first   = message.position & mask_i;
+            run_o.index   = message.index;
             run_o.session = message.session;
             run_o.line    = message.line;
             run_write_o   = 1'b1;
@@ -427,6 +591,7 @@ module hfh_seq_classify
               hold        = 1'b1;
               job_o.place = PLACE_PROVISIONAL;
               run_o.open  = 1'b1;
+              run_o.ends  = message.last_in_packet;
               run_o.count = RunCountW'(1);
             end else begin
               refused        = 1'b1;
@@ -445,13 +610,11 @@ module hfh_seq_classify
             dup = 1'b1;
           end else if (message.session != st.session) begin
             stale = 1'b1;
-          end else if (message.line == LINE_R && !(region inside {REGION_AT_E, REGION_BOTTOM,
-              REGION_JOIN, REGION_TOP, REGION_SPLIT}) || (message.line == LINE_R
-              && region == REGION_AT_E && off_high == '0)) begin
+          end else if (recovery_dup) begin
             dup = 1'b1;
           end else begin
-            case (region)
-              REGION_AT_E: begin
+            case (judge)
+              PACKET_AT_E: begin
                 if (run_cut) begin
                   dup_valid_o        = run_i.open && run_i.count != '0;
                   dup_count_o        = run_i.count;
@@ -471,7 +634,7 @@ module hfh_seq_classify
                   refused    = !quota_grant_i;
                 end
               end
-              REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT: begin
+              PACKET_PIECE: begin
                 if (!piece_ok) begin
                   refused = 1'b1;
                 end else begin
@@ -481,42 +644,48 @@ module hfh_seq_classify
                   refused    = !quota_grant_i;
                 end
               end
-              REGION_ABOVE: begin
-                if (message.last_in_packet || !is_port) begin
-                  if (!piece_ok) begin
-                    refused = 1'b1;
-                  end else begin
-                    need_quota = 1'b1;
-                    hold       = quota_grant_i;
-                    apply      = quota_grant_i;
-                    refused    = !quota_grant_i;
-                  end
+              PACKET_RUN: begin
+                // the first provisional message of a packet opens the port's run
+                need_quota    = 1'b1;
+                run_o         = '0;
+                run_o.channel = event_i.channel;
+                run_o.line    = message.line;
+                run_o.session = message.session;
+                run_write_o   = 1'b1;
+                if (quota_grant_i) begin
+                  hold        = 1'b1;
+                  job_o.place = PLACE_PROVISIONAL;
+                  run_o.open  = 1'b1;
+                  run_o.first = message.position & mask_i;
+                  run_o.index = message.index;
+                  run_o.count = RunCountW'(1);
                 end else begin
-                  // the first provisional message of a packet opens the port's run
-                  need_quota    = 1'b1;
-                  run_o         = '0;
-                  run_o.channel = event_i.channel;
-                  run_o.line    = message.line;
-                  run_o.session = message.session;
-                  run_write_o   = 1'b1;
-                  if (quota_grant_i) begin
-                    hold        = 1'b1;
-                    job_o.place = PLACE_PROVISIONAL;
-                    run_o.open  = 1'b1;
-                    run_o.first = message.position & mask_i;
-                    run_o.count = RunCountW'(1);
-                  end else begin
-                    refused        = 1'b1;
-                    run_o.refusing = 1'b1;
-                  end
+                  refused        = 1'b1;
+                  run_o.refusing = 1'b1;
                 end
+              end
+              PACKET_REFUSE: begin
+                refused = 1'b1;
               end
               default: begin
                 dup = 1'b1;
               end
             endcase
-            if (apply) begin
+            if (apply && judge == PACKET_AT_E && packet_step) begin
+              ns                = st;
+              ns.index          = st.index + IndexW'(1);
+              ns.heartbeat_done = 1'b0;
+              if (hold) begin
+                job_o.place = PLACE_DRAIN;
+              end else begin
+                job_valid_o = 1'b1;
+                verdict_o   = VERDICT_OUT;
+              end
+            end else if (apply) begin
               ns = piece_state;
+              if (judge == PACKET_AT_E) begin
+                ns.index = '0;
+              end
               if (hold) begin
                 job_o.place     = piece_place;
                 job_o.slot      = {1'b0, piece_slot};
@@ -537,7 +706,7 @@ module hfh_seq_classify
                 command_valid_o[k] = effect_valid[k];
                 command_o[k]       = effect[k];
               end
-              stat_o.gaps   = piece_opened;
+              stat_o.gaps   = piece_opened && gap_counted;
               recov_valid_o = effect_recov_valid;
               recov_o       = effect_recov;
             end
@@ -562,7 +731,11 @@ module hfh_seq_classify
             stat_o.dup_r = message.line == LINE_R;
           end
           stat_o.stale   = stale;
-          stat_o.refused = IndexW'(refused);
+          stat_o.refused = refused ? IndexW'(1) : refused_count;
+          if (settings_i.enable && line_used && is_port && st.synced && !message.aborted
+              && message.session == st.session && message.last_in_packet) begin
+            ns.carried[message.line==LINE_B] = 1'b1;
+          end
         end
 
         EV_CLOSE: begin
@@ -571,13 +744,19 @@ module hfh_seq_classify
             // the GAP_DISCARD of the disable has freed the run already
             run_o    = '0;
             run_done = 1'b1;
+          end else if ((run_i.sync || run_i.fresh) && !st.synced && run_i.heartbeat) begin
+            // the channel was flushed while a heartbeat of a new id waited
+            run_o    = '0;
+            run_done = 1'b1;
           end else if ((run_i.sync || run_i.fresh) && !st.synced) begin
             // first packet of the channel: SESSION, then the whole run drains
+            ns.carried            = 2'b01 << (run_i.line == LINE_B);
             ns.synced             = 1'b1;
             ns.session            = run_i.session;
             ns.epoch              = st.epoch + 8'd1;
-            ns.expected           = (run_i.first + PositionW'(run_i.count)) & mask_i;
-            ns.high               = (run_i.first + PositionW'(run_i.count)) & mask_i;
+            ns.expected           = close_after;
+            ns.high               = close_after;
+            ns.index              = '0;
             ns.heartbeat_done     = 1'b0;
             ns.draining           = 1'b1;
             ns.gaps               = '0;
@@ -613,7 +792,7 @@ module hfh_seq_classify
                 ns = begin_switch(ns);
               end
             end else begin
-              command_valid_o[0] = 1'b1;
+              command_valid_o[0] = !run_i.heartbeat;
               command_o[0].op    = GAP_COMMIT;
               command_o[0].place = PLACE_FREE;
               command_o[0].first = ProvisionalW'(run_i.cursor);
@@ -621,19 +800,49 @@ module hfh_seq_classify
               run_o              = '0;
               run_done           = 1'b1;
             end
+          end else if (run_i.heartbeat) begin
+            heartbeat_judged = 1'b1;
+            run_o            = '0;
+            run_done         = 1'b1;
           end else begin
-            taken                 = piece_length;
+            taken        = piece_length;
+            close_free   = region == REGION_DUP || !piece_ok;
+            close_refuse = !piece_ok;
+            if (packet_mode_i) begin
+              // a packet is one position, so the run is one piece unless E is inside it
+              taken = close_left;
+              case (region)
+                REGION_AT_E: begin
+                  if (close_index < st.index) begin
+                    taken        = close_below;
+                    close_free   = 1'b1;
+                    close_refuse = 1'b0;
+                  end else if (close_index != st.index || !run_i.ends) begin
+                    close_free   = 1'b1;
+                    close_refuse = st.index == '0 && off_high != '0;
+                  end
+                end
+                REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT: begin
+                  if (close_index != '0 || !run_i.ends) begin
+                    close_free   = 1'b1;
+                    close_refuse = 1'b1;
+                  end
+                end
+                default: begin
+                end
+              endcase
+            end
             command_valid_o[0]    = 1'b1;
             command_o[0].op       = GAP_COMMIT;
             command_o[0].first    = ProvisionalW'(run_i.cursor);
             command_o[0].last     = ProvisionalW'(run_i.cursor + taken - RunCountW'(1));
             command_o[0].position = piece_c;
             stat_valid_o          = 1'b1;
-            if (region == REGION_DUP || !piece_ok) begin
-              dup_valid_o        = piece_ok;
+            if (close_free) begin
+              dup_valid_o        = !close_refuse;
               dup_count_o        = taken;
               command_o[0].place = PLACE_FREE;
-              stat_o.refused     = piece_ok ? '0 : IndexW'(taken);
+              stat_o.refused     = close_refuse ? IndexW'(taken) : '0;
             end else begin
               ns                     = piece_state;
               command_o[0].place     = piece_place;
@@ -641,15 +850,17 @@ module hfh_seq_classify
               command_o[0].slot_next = {1'b0, piece_slot_next};
               if (region == REGION_AT_E) begin
                 ns.draining = 1'b1;
+                ns.index    = '0;
               end
               for (int unsigned k = 0; k < 2; k++) begin
                 command_valid_o[k+1] = effect_valid[k];
                 command_o[k+1]       = effect[k];
               end
-              stat_o.gaps   = piece_opened;
+              stat_o.gaps   = piece_opened && gap_counted;
               recov_valid_o = effect_recov_valid;
               recov_o       = effect_recov;
             end
+            ns.carried[run_i.line==LINE_B] = 1'b1;
             run_o.cursor = run_i.cursor + taken;
             if (run_o.cursor >= run_i.count) begin
               run_o    = '0;
@@ -681,6 +892,50 @@ module hfh_seq_classify
       endcase
     end
 
+    // a heartbeat of the current session
+    if (heartbeat_judged) begin
+      ns.carried[(event_i.kind==EV_CLOSE?run_i.line : message.line)==LINE_B] = 1'b1;
+      if (heartbeat_at_e) begin
+        // a heartbeat has no beats, so its item leaves like one the lane makes
+        job_valid_o       = 1'b1;
+        job_o.source      = SourceLane;
+        ns.heartbeat_done = 1'b1;
+        if (event_i.kind == EV_CLOSE) begin
+          job_o.item                 = '0;
+          job_o.item.kind            = KIND_HEARTBEAT;
+          job_o.item.channel         = event_i.channel;
+          job_o.item.line            = run_i.line;
+          job_o.item.position        = run_i.first;
+          job_o.item.position_last   = run_i.first;
+          job_o.item.timestamp       = run_i.timestamp;
+          job_o.item.epoch           = st.epoch;
+          job_o.item.packet_mode     = packet_mode_i;
+          job_o.item.first_in_packet = 1'b1;
+          job_o.item.last_in_packet  = 1'b1;
+        end
+      end else if (heartbeat_above && open_ok) begin
+        ns.gaps = open_gaps;
+        ns.high = heartbeat_position;
+        if (open_new) begin
+          stat_valid_o = 1'b1;
+          stat_o.gaps  = 1'b1;
+          if (open_state == GAP_WAITING) begin
+            command_valid_o[0] = 1'b1;
+            command_o[0].op    = GAP_TIMER_START;
+            command_o[0].slot  = {1'b0, free_slot};
+            command_o[0].ticks = settings_i.gap_window;
+          end else if (open_state == GAP_REQUESTED) begin
+            recov_valid_o = 1'b1;
+            recov_o.kind  = RECOV_PENDING;
+            recov_o.head  = !st.gaps[0].valid;
+            recov_o.slot  = free_slot;
+            recov_o.first = high;
+            recov_o.last  = (heartbeat_position - One) & mask_i;
+          end
+        end
+      end
+    end
+
     // items the lane makes
     if (emits_item) begin
       job_o.source           = SourceLane;
@@ -707,8 +962,11 @@ module hfh_seq_classify
     end
 
     // a lost head gap of a settled channel is reported by a follow-up event
-    kick = (ns.synced && !ns.draining && ns.gaps[0].valid && ns.gaps[0].first == ns.expected
-        && ns.gaps[0].state == GAP_LOST && settings_i.enable)
+    kick = (ns.synced && !ns.draining && ns.cutting && settings_i.enable)
+        || (ns.synced && !ns.draining && ns.gaps[0].valid && ns.gaps[0].first == ns.expected
+        && ns.gaps[0].state == GAP_LOST && settings_i.enable && (ns.index == '0 || ns.switching))
+        || (ns.synced && ns.gaps[0].valid && ns.gaps[0].first == ns.expected
+        && ns.gaps[0].state == GAP_SNAP_WAIT && settings_i.enable)
         || (ns.switching && !ns.gaps[0].valid && !ns.draining);
 
     // runs that waited for a session change are judged one port after the other
@@ -742,7 +1000,7 @@ module hfh_seq_classify
 
   close_has_run_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i && event_i.kind == EV_CLOSE |-> run_i.count != '0);
+      valid_i && event_i.kind == EV_CLOSE |-> run_i.count != '0 || run_i.heartbeat);
 `endif
 
 endmodule

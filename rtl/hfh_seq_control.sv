@@ -14,6 +14,7 @@ module hfh_seq_control
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      [PositionW-1:0] mask_i,
     input  logic                      [PositionW-1:0] first_sequence_i,
+    input  logic                                      packet_mode_i,
     input  logic                      [    TickW-1:0] tick_count_i,
     output hfh_seq_pkg::chan_state_t                  state_o,
     output logic                      [          2:0] command_valid_o,
@@ -42,6 +43,10 @@ module hfh_seq_control
   assign expected = st.expected;
   assign high     = st.high;
   assign after    = (st.gaps[0].last + One) & mask_i;
+
+  // the position after the run behind the head gap
+  logic [PositionW-1:0] next;
+  assign next = st.gaps[1].valid ? st.gaps[1].first : high;
 
   always_comb begin
     ns              = st;
@@ -76,6 +81,7 @@ module hfh_seq_control
           ns.previous_valid  = 1'b1;
           ns.epoch           = st.epoch + 8'd1;
           ns.expected        = first_sequence_i & mask_i;
+          ns.index           = '0;
           ns.high            = first_sequence_i & mask_i;
           ns.gaps            = '0;
           ns.hold            = 1'b0;
@@ -84,6 +90,7 @@ module hfh_seq_control
           ns.heartbeat_done  = 1'b0;
           ns.waiting_ports   = '0;
           ns.resume_ports    = st.waiting_ports;
+          ns.carried         = 2'b01 << st.hold_line;
           emits_item_o       = 1'b1;
           emits_session_o    = 1'b1;
           command_valid_o[0] = 1'b1;
@@ -91,8 +98,73 @@ module hfh_seq_control
           command_o[0].slot  = SlotW'(SessionTimerSlot);
           recov_valid_o      = 1'b1;
           recov_o.kind       = RECOV_CANCEL;
+        end else if (st.synced && st.cutting && !st.draining) begin
+          // one step of a snapshot end: the head gap and its run go when they lie below the cut
+          ns.heartbeat_done = 1'b0;
+          ns.index          = '0;
+          if (!st.gaps[0].valid) begin
+            ns.cutting  = 1'b0;
+            ns.expected = st.cut;
+            ns.high     = st.cut;
+          end else if (!position_below(st.gaps[0].last, st.cut, mask_i)) begin
+            ns.cutting       = 1'b0;
+            ns.expected      = st.cut;
+            ns.gaps[0].first = st.cut;
+          end else begin
+            ns.gaps            = remove_gap(st.gaps, 0);
+            command_valid_o[1] = 1'b1;
+            command_o[1].op    = GAP_TIMER_STOP;
+            command_o[1].slot  = {1'b0, st.gaps[0].slot};
+            recov_valid_o      = 1'b1;
+            recov_o.kind       = RECOV_CLOSED;
+            recov_o.slot       = st.gaps[0].slot;
+            recov_o.first      = st.gaps[0].first;
+            recov_o.last       = st.gaps[0].last;
+            if (!position_below(st.cut, next, mask_i)) begin
+              command_valid_o[0] = next != after;
+              command_o[0].op    = GAP_DISCARD;
+              command_o[0].place = PLACE_APPEND;
+              command_o[0].slot  = {1'b0, st.gaps[0].slot};
+              ns.expected        = next;
+              if (!st.gaps[1].valid) begin
+                ns.cutting  = 1'b0;
+                ns.expected = st.cut;
+                ns.high     = position_below(high, st.cut, mask_i) ? st.cut : high;
+              end
+            end else if (after == st.cut) begin
+              ns.cutting            = 1'b0;
+              ns.expected           = next;
+              ns.draining           = 1'b1;
+              command_valid_o[0]    = 1'b1;
+              command_o[0].op       = GAP_DRAIN;
+              command_o[0].slot     = {1'b0, st.gaps[0].slot};
+              command_o[0].position = st.cut;
+            end else begin
+              // A run cannot be cut inside hfh_gap, so the run that straddles the cut is
+              // discarded and its part above the cut is reported lost.
+              ns.cutting = 1'b0;
+              ns.expected = st.cut;
+              command_valid_o[0] = 1'b1;
+              command_o[0].op = GAP_DISCARD;
+              command_o[0].place = PLACE_APPEND;
+              command_o[0].slot = {1'b0, st.gaps[0].slot};
+              ns.gaps = insert_gap(
+                ns.gaps,
+                0,
+                '{
+                    valid: 1'b1,
+                    state: GAP_LOST,
+                    slot: st.gaps[0].slot,
+                    start: tick_count_i,
+                    first: st.cut,
+                    last: (next - One) & mask_i
+                }
+              );
+            end
+          end
         end else if (st.synced && !st.draining && st.gaps[0].valid
-              && st.gaps[0].first == expected && st.gaps[0].state == GAP_LOST) begin
+              && st.gaps[0].first == expected && st.gaps[0].state == GAP_LOST
+              && (st.index == '0 || st.switching)) begin
           emits_item_o      = 1'b1;
           ns.gaps           = remove_gap(st.gaps, 0);
           ns.expected       = st.gaps[1].valid ? st.gaps[1].first : high;
@@ -114,12 +186,26 @@ module hfh_seq_control
           recov_o.last       = st.gaps[0].last;
           stat_valid_o       = 1'b1;
           stat_o.lost        = 1'b1;
+        end else if (st.synced && st.gaps[0].valid && st.gaps[0].first == expected
+              && st.gaps[0].state == GAP_SNAP_WAIT) begin
+          // a gap that waited for a snapshot has become the head gap
+          ns.gaps[0].state = GAP_REQUESTED;
+          recov_valid_o    = 1'b1;
+          recov_o.kind     = RECOV_PENDING;
+          recov_o.snapshot = 1'b1;
+          recov_o.head     = 1'b1;
+          recov_o.slot     = st.gaps[0].slot;
+          recov_o.first    = st.gaps[0].first;
+          recov_o.last     = st.gaps[0].last;
         end
       end
 
       EV_GAP: begin
         if (event_i.gap_event.kind == GAP_EVENT_DRAINED) begin
-          if (st.draining && event_i.gap_event.position == ((expected - One) & mask_i)) begin
+          // In packet sequencing the list has placed everything only once it ended a packet and
+          // no message of packet E has been taken since.
+          if (st.draining && event_i.gap_event.position == ((expected - One) & mask_i)
+              && (!packet_mode_i || (st.index == '0 && event_i.gap_event.last_in_packet))) begin
             ns.draining = 1'b0;
           end
         end else if (event_i.gap_event.slot == SlotW'(SessionTimerSlot)) begin
@@ -183,7 +269,13 @@ module hfh_seq_control
         for (int unsigned i = 0; i < NumGaps; i++) begin
           if (st.gaps[i].valid && st.gaps[i].slot == event_i.recov_cmd.slot) begin
             case (event_i.recov_cmd.op)
-              RECOV_LOST: ns.gaps[i].state = GAP_LOST;
+              RECOV_LOST: begin
+                // a decision on an older range of a reused slot is dropped
+                if (st.gaps[i].first == event_i.recov_cmd.first
+                    && st.gaps[i].last == event_i.recov_cmd.last) begin
+                  ns.gaps[i].state = GAP_LOST;
+                end
+              end
               RECOV_SNAPSHOT_WAIT: ns.gaps[i].state = GAP_SNAP_WAIT;
               default: begin
               end

@@ -338,6 +338,7 @@ module hfh_seq_piece
       recov_o.last  = piece_closed_gap.last;
     end else begin
       recov_o.kind  = RECOV_PENDING;
+      recov_o.head  = region == REGION_ABOVE && gap_count == '0;
       recov_o.slot  = piece_pending_gap.slot;
       recov_o.first = piece_pending_gap.first;
       recov_o.last  = piece_pending_gap.last;

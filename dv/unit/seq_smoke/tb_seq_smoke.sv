@@ -3,7 +3,7 @@ module tb_seq_smoke;
 
   localparam hfh_cfg_t CFG = HFH_CFG;
   localparam int NumChannels = CFG.num_channels;
-  localparam int TestChannels = 4;
+  localparam int TestChannels = 5;
   localparam int WatchdogCycles = 400000;
   localparam int TickPeriod = 32;
   localparam int GapWindow = 12;
@@ -18,10 +18,12 @@ module tb_seq_smoke;
   localparam int ResponseDelay = 60;
   localparam int RetryCycles = 1500;
   localparam int SessionChannel = 2;
+  localparam int SnapChannel = 3;
   localparam longint FirstSequence = 1;
   localparam logic [SessionW-1:0] NewSession = 80'h5345_5353_494f_4e30_3032;
   localparam int MaxSkew = 40;
   localparam int QuietCycles = 3000;
+  localparam int RepeatDelay = 1000;
   localparam longint FirstPosition = 1000;
   localparam logic [SessionW-1:0] Session = 80'h5345_5353_494f_4e30_3031;
 
@@ -111,8 +113,8 @@ module tb_seq_smoke;
       .quota_grant_i        (quota_grant),
       .recov_event_valid_o  (recov_event_valid),
       .recov_event_o        (recov_event),
-      .recov_cmd_valid_i    (1'b0),
-      .recov_cmd_i          ('0),
+      .recov_cmd_valid_i    (recov_cmd_valid),
+      .recov_cmd_i          (recov_cmd),
       .recov_cmd_ready_o    (recov_cmd_ready),
       .stat_valid_o         (stat_valid),
       .stat_o               (stat)
@@ -193,28 +195,29 @@ module tb_seq_smoke;
       next[packet.channel] += longint'(packet.count);
       packets.push_back(packet);
     end
-    // a closing heartbeat exposes losses at the end of each channel
-    for (int c = 0; c < TestChannels; c++) begin
+    // A closing heartbeat exposes losses at the end of each channel. It is sent again later,
+    // because the first one is dropped when it would need a fifth gap.
+    for (int c = 0; c < 2 * TestChannels; c++) begin
       packet_t packet;
-      packet.channel = c;
-      packet.first = next[c];
-      packet.session = (c == SessionChannel) ? NewSession : Session;
+      packet.channel = c % TestChannels;
+      packet.first = next[packet.channel];
+      packet.session = (packet.channel == SessionChannel) ? NewSession : Session;
       packet.count = 0;
       packet.heartbeat = 1'b1;
       packet.length = 0;
       packets.push_back(packet);
-      final_position[c] = next[c];
+      final_position[packet.channel] = next[packet.channel];
     end
     for (int n = 0; n < packets.size(); n++) begin
       bit final_packet;
-      final_packet = n >= packets.size() - TestChannels;
+      final_packet = n >= packets.size() - 2 * TestChannels;
       for (int p = 0; p < 2; p++) begin
         bit lost;
         bit stopped;
         int cut;
-        // the REQUEST channel loses more, so that both lines often miss the same packet
-        lost = !final_packet &&
-            $urandom_range(0, 99) < loss_percent * ((packets[n].channel == RecoverChannel) ? 3 : 1);
+        // the REQUEST and SNAPSHOT channels lose more, so that both lines often miss a packet
+        lost = !final_packet && $urandom_range(0, 99) <
+            loss_percent * ((packets[n].channel inside {RecoverChannel, SnapChannel}) ? 3 : 1);
         lost_on[p][n] = lost;
         // a packet cut by framing keeps the messages released before the cut
         cut = -1;
@@ -249,7 +252,9 @@ module tb_seq_smoke;
             stopped = 1'b1;
           end else begin
             plan_desc[p].push_back(desc);
-            plan_gap[p].push_back((m == 0) ? $urandom_range(0, 3) : 0);
+            plan_gap[p].push_back(
+                (n == packets.size() - TestChannels) ? RepeatDelay : (m == 0) ? $urandom_range(0, 3
+                ) : 0);
           end
         end
         // copies of a whole packet on a line the channel uses must not be lost
@@ -525,9 +530,12 @@ module tb_seq_smoke;
                   provisional[q].delete();
                 end
               end
-            end else begin
+            end else if (gap_cmd.place == PLACE_PROVISIONAL) begin
               cells_used -= provisional[gap_cmd.port].size();
               provisional[gap_cmd.port].delete();
+            end else begin
+              cells_used -= run[ch*8+int'(gap_cmd.slot)].size();
+              run[ch*8+int'(gap_cmd.slot)].delete();
             end
           end
           GAP_TIMER_START: begin
@@ -670,6 +678,21 @@ module tb_seq_smoke;
   hfh_beat_t    response_beat       [$];
   int           responses_sent;
 
+  typedef struct {
+    int     slot;
+    longint first;
+    longint q;
+    int     due;
+  } snapshot_t;
+
+  logic           recov_cmd_valid;
+  hfh_recov_cmd_t recov_cmd;
+  hfh_recov_cmd_t snap_commands      [$];
+  snapshot_t      snapshots          [$];
+  int             snapshots_sent = 0;
+  int             snap_waits = 0;
+  int             snap_requests = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       responses_sent = 0;
@@ -721,6 +744,75 @@ module tb_seq_smoke;
         requests.push_back(request);
       end
     end
+    // the SNAPSHOT channel: a head gap is answered by a snapshot up to q, sometimes past the
+    // gap, and a gap that is not the head is put in snapshot wait
+    if (rst_n) begin
+      if (recov_cmd_valid && recov_cmd_ready) begin
+        void'(snap_commands.pop_front());
+      end
+      if (recov_event_valid && int'(recov_event.channel) == SnapChannel) begin
+        if (recov_event.kind == RECOV_PENDING && recov_event.head) begin
+          snapshot_t snapshot;
+          snapshot.slot  = int'(recov_event.slot);
+          snapshot.first = longint'(recov_event.first);
+          snapshot.q     = longint'(recov_event.last) + (($urandom_range(0, 2) == 0) ? 2 : 0);
+          // a snapshot never reaches past the last position that the feed publishes
+          if (snapshot.q >= final_position[SnapChannel]) begin
+            snapshot.q = final_position[SnapChannel] - 1;
+          end
+          snapshot.due = cycle + ResponseDelay;
+          snapshots.push_back(snapshot);
+          snap_requests += int'(recov_event.snapshot);
+        end else if (recov_event.kind == RECOV_PENDING) begin
+          hfh_recov_cmd_t command;
+          command = '0;
+          command.op = RECOV_SNAPSHOT_WAIT;
+          command.channel = recov_event.channel;
+          command.slot = recov_event.slot;
+          command.first = recov_event.first;
+          command.last = recov_event.last;
+          snap_commands.push_back(command);
+          snap_waits++;
+        end else if (recov_event.kind inside {RECOV_CLOSED, RECOV_CANCEL}) begin
+          for (int i = snapshots.size() - 1; i >= 0; i--) begin
+            if (recov_event.kind == RECOV_CANCEL || snapshots[i].slot == int'(recov_event.slot)) begin
+              snapshots.delete(i);
+            end
+          end
+        end
+      end
+      if (snapshots.size() > 0 && snapshots[0].due <= cycle && response_desc.size() < 16) begin
+        snapshot_t    snapshot;
+        hfh_message_t desc;
+        snapshot = snapshots.pop_front();
+        desc = '0;
+        desc.kind = KIND_SNAP_BEGIN;
+        desc.channel = ChannelW'(SnapChannel);
+        desc.line = LINE_R;
+        desc.position = 64'(snapshot.q);
+        desc.first_in_packet = 1'b1;
+        desc.last_in_packet = 1'b1;
+        desc.session = Session;
+        response_desc.push_back(desc);
+        for (longint q = snapshot.first; q <= snapshot.q; q++) begin
+          hfh_beat_t beat;
+          desc.kind = KIND_SNAP_MESSAGE;
+          desc.position = 64'(q);
+          desc.length = LengthW'(24);
+          response_desc.push_back(desc);
+          beat.data = beat_data(SnapChannel, q, 0);
+          beat.last = 1'b1;
+          response_beat.push_back(beat);
+        end
+        desc.kind = KIND_SNAP_END;
+        desc.position = 64'(snapshot.q);
+        desc.length = '0;
+        response_desc.push_back(desc);
+        snapshots_sent++;
+      end
+    end
+    recov_cmd_valid     <= rst_n && snap_commands.size() > 0;
+    recov_cmd           <= (snap_commands.size() > 0) ? snap_commands[0] : '0;
     recovery_desc_valid <= rst_n && response_desc.size() > 0;
     recovery_desc       <= (response_desc.size() > 0) ? response_desc[0] : '0;
     recovery_beat_valid <= rst_n && response_beat.size() > 0;
@@ -744,6 +836,9 @@ module tb_seq_smoke;
   int        line_down_count;
   int        recovered_count;
   int        drained_items;
+  bit        snap_active;
+  longint    snap_q;
+  int        snap_items;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -758,6 +853,8 @@ module tb_seq_smoke;
       line_down_count = 0;
       recovered_count = 0;
       drained_items = 0;
+      snap_active = 1'b0;
+      snap_items = 0;
     end else begin
       for (int s = 0; s < SeqStatPorts; s++) begin
         if (stat_valid[s]) begin
@@ -839,12 +936,13 @@ module tb_seq_smoke;
                 $fatal(1, "GAP item [%0d, %0d] of channel %0d, expected it at %0d",
                        out_item.position, out_item.position_last, c, expected_position[c]);
               end
+              // a snapshot end discards a held run that straddles q + 1 and reports it lost
               for (
                   longint q = longint'(out_item.position);
                   q <= longint'(out_item.position_last);
                   q++
               ) begin
-                if (intact.exists(key(c, q)) && intact[key(c, q)] != '0) begin
+                if (c != SnapChannel && intact.exists(key(c, q)) && intact[key(c, q)] != '0) begin
                   $fatal(1, "position %0d of channel %0d reported lost, intact copies %b", q, c,
                          intact[key(c, q)]);
                 end
@@ -852,6 +950,32 @@ module tb_seq_smoke;
               gap_positions += int'(out_item.position_last - out_item.position) + 1;
               expected_position[c] = longint'(out_item.position_last) + 1;
               gap_items++;
+            end
+            KIND_SNAP_BEGIN: begin
+              if (c != SnapChannel || snap_active
+                  || longint'(out_item.position) != expected_position[c]) begin
+                $fatal(1, "SNAP_BEGIN [%0d, %0d] of channel %0d, expected it at %0d",
+                       out_item.position, out_item.position_last, c, expected_position[c]);
+              end
+              snap_active = 1'b1;
+              snap_q = longint'(out_item.position_last);
+            end
+            KIND_SNAP_MESSAGE: begin
+              if (!snap_active || out_item.line != LINE_R || lane_flit.data != beat_data(
+                      c, longint'(out_item.position), out_beat
+                  )) begin
+                $fatal(1, "SNAP_MESSAGE of channel %0d position %0d", c, out_item.position);
+              end
+              snap_items += int'(lane_flit.eop);
+            end
+            KIND_SNAP_END: begin
+              if (!snap_active || longint'(out_item.position) != snap_q) begin
+                $fatal(1, "SNAP_END at %0d of channel %0d", out_item.position, c);
+              end
+              snap_active = 1'b0;
+              if (snap_q + 1 > expected_position[c]) begin
+                expected_position[c] = snap_q + 1;
+              end
             end
             KIND_HEARTBEAT: begin
               if (longint'(out_item.position) != expected_position[c]) begin
@@ -907,7 +1031,8 @@ module tb_seq_smoke;
       channel_cfg[c] = '0;
       channel_cfg[c].enable = c < TestChannels;
       channel_cfg[c].arbitration = ARB_AB;
-      channel_cfg[c].recovery = (c == RecoverChannel) ? RECOVER_REQUEST : RECOVER_NONE;
+      channel_cfg[c].recovery = (c == RecoverChannel) ? RECOVER_REQUEST
+          : (c == SnapChannel) ? RECOVER_SNAPSHOT : RECOVER_NONE;
       channel_cfg[c].gap_window = TickW'(GapWindow);
       channel_cfg[c].line_timeout = TickW'(LineTimeout);
       if (c == TestChannels - 1) begin
@@ -981,6 +1106,10 @@ module tb_seq_smoke;
     if (recovered_count == 0 || responses_sent == 0) begin
       $fatal(1, "no line R message was delivered (%0d sent)", responses_sent);
     end
+    if (snapshots_sent == 0 || snap_items == 0 || snap_active) begin
+      $fatal(1, "%0d snapshots sent, %0d SNAP_MESSAGE items, one still open %0d", snapshots_sent,
+             snap_items, snap_active);
+    end
     if (sessions_seen[SessionChannel] != 2) begin
       $fatal(1, "channel %0d made %0d SESSION items, expected 2", SessionChannel,
              sessions_seen[SessionChannel]);
@@ -999,6 +1128,9 @@ module tb_seq_smoke;
         delivered, drained_items, gap_items, gap_positions, heartbeats, dup_count, refused_count,
         flushed_items);
     $display("line R: %0d messages sent, %0d delivered", responses_sent, recovered_count);
+    $display(
+        "snapshots: %0d sent, %0d SNAP_MESSAGE items, %0d snapshot waits, %0d requested at the head after a wait",
+        snapshots_sent, snap_items, snap_waits, snap_requests);
     $display("TEST PASSED");
     $finish;
   end
