@@ -67,7 +67,6 @@ module hfh_buf #(
   logic      [      CellW-1:0] bank_read_link  [NumBanks];
   logic                        bank_pop        [NumBanks];
   logic      [   NumBanks-1:0] head_valid;
-  logic      [   NumBanks-1:0] head_valid_next;
   logic      [       RowW-1:0] head_row        [NumBanks];
   logic                        bank_free_valid [NumBanks] [   NumLanes];
   logic      [       RowW-1:0] bank_free_row   [NumBanks] [   NumLanes];
@@ -175,28 +174,44 @@ module hfh_buf #(
     assign cell_write_cell_o[l] = alloc_cell[l];
   end
 
-  // next cycle's choices, lane 1 avoiding lane 0
+  // Next cycle's choices come from registered state only, so the choice does not wait for this
+  // cycle's writes. Banks chosen now are left out, because they are either written now or still
+  // held, and a new choice that meets this cycle's fallback allocation is dropped.
+  logic             pick_found [NumLanes];
+  logic [BankW-1:0] pick_choice[NumLanes];
+
   always_comb begin
     logic [NumBanks-1:0] taken;
     taken = '0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      if (pre_valid_q[l] && !write[l] && !stolen[l]) begin
+      if (pre_valid_q[l]) begin
         taken[pre_bank_q[l]] = 1'b1;
       end
     end
     for (int unsigned l = 0; l < NumLanes; l++) begin
       logic [BankW:0] pick;
-      pick = '0;
-      pre_valid_d[l] = pre_valid_q[l];
-      pre_bank_d[l] = pre_bank_q[l];
-      if (!(pre_valid_q[l] && !write[l] && !stolen[l])) begin
-        pick = pick_bank(head_valid_next & ~taken, bank_write_count, pick_start_q[l]);
-        pre_valid_d[l] = pick[BankW];
-        pre_bank_d[l] = pick[BankW-1:0];
-        if (pick[BankW]) begin
-          taken[pick[BankW-1:0]] = 1'b1;
+      pick = pick_bank(head_valid & ~taken, bank_write_count, pick_start_q[l]);
+      pick_found[l] = pick[BankW];
+      pick_choice[l] = pick[BankW-1:0];
+      if (pick[BankW]) begin
+        taken[pick[BankW-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      logic keep;
+      logic clash;
+      keep  = pre_valid_q[l] && !write[l] && !stolen[l];
+      clash = 1'b0;
+      for (int unsigned k = 0; k < NumLanes; k++) begin
+        if (write[k] && alloc_bank[k] == pick_choice[l]) begin
+          clash = 1'b1;
         end
       end
+      pre_valid_d[l] = keep || (pick_found[l] && !clash);
+      pre_bank_d[l]  = keep ? pre_bank_q[l] : pick_choice[l];
     end
   end
 
@@ -304,27 +319,26 @@ module hfh_buf #(
     hfh_buf_bank #(
         .CFG(CFG)
     ) u_bank (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .write_valid_i    (bank_write[b]),
-        .write_row_i      (bank_write_row[b]),
-        .write_cell_i     (bank_write_cell[b]),
-        .read_valid_i     (bank_read[b]),
-        .read_row_i       (bank_read_row[b]),
-        .read_cell_o      (bank_read_cell[b]),
-        .write_count_o    (bank_write_count[b]),
-        .write_full_o     (bank_write_full[b]),
-        .link_valid_i     (bank_link_valid[b]),
-        .link_row_i       (bank_link_row[b]),
-        .link_next_i      (bank_link_next[b]),
-        .read_link_o      (bank_read_link[b]),
-        .pop_i            (bank_pop[b]),
-        .head_valid_o     (head_valid[b]),
-        .head_valid_next_o(head_valid_next[b]),
-        .head_row_o       (head_row[b]),
-        .free_valid_i     (bank_free_valid[b]),
-        .free_row_i       (bank_free_row[b]),
-        .free_count_o     (bank_free_count[b])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .write_valid_i(bank_write[b]),
+        .write_row_i  (bank_write_row[b]),
+        .write_cell_i (bank_write_cell[b]),
+        .read_valid_i (bank_read[b]),
+        .read_row_i   (bank_read_row[b]),
+        .read_cell_o  (bank_read_cell[b]),
+        .write_count_o(bank_write_count[b]),
+        .write_full_o (bank_write_full[b]),
+        .link_valid_i (bank_link_valid[b]),
+        .link_row_i   (bank_link_row[b]),
+        .link_next_i  (bank_link_next[b]),
+        .read_link_o  (bank_read_link[b]),
+        .pop_i        (bank_pop[b]),
+        .head_valid_o (head_valid[b]),
+        .head_row_o   (head_row[b]),
+        .free_valid_i (bank_free_valid[b]),
+        .free_row_i   (bank_free_row[b]),
+        .free_count_o (bank_free_count[b])
     );
   end
 
@@ -441,6 +455,16 @@ module hfh_buf #(
   writes_in_distinct_banks_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(write[0] && write[NumLanes-1] && alloc_bank[0] == alloc_bank[NumLanes-1]));
+
+  // the premise of the free staging bound: frees follow granted reads by a fixed delay
+  frees_in_distinct_banks_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(cell_free_valid_i[0] && cell_free_valid_i[NumLanes-1] &&
+        bank_of(
+      cell_free_i[0].address
+  ) == bank_of(
+      cell_free_i[NumLanes-1].address
+  )));
 
   no_cell_freed_twice_in_a_cycle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

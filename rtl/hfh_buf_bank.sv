@@ -32,10 +32,9 @@ module hfh_buf_bank #(
     // free cells
     input  logic                  pop_i,
     output logic                  head_valid_o,
-    output logic                  head_valid_next_o,
     output logic [      RowW-1:0] head_row_o,
-    input  logic                  free_valid_i     [CFG.num_lanes],
-    input  logic [      RowW-1:0] free_row_i       [CFG.num_lanes],
+    input  logic                  free_valid_i[CFG.num_lanes],
+    input  logic [      RowW-1:0] free_row_i  [CFG.num_lanes],
     output logic [FreeCountW-1:0] free_count_o
 );
 
@@ -374,7 +373,6 @@ module hfh_buf_bank #(
   );
 
   assign head_valid_o = head_valid_q;
-  assign head_valid_next_o = head_valid_d;
   assign head_row_o = head_ram_q ? fifo_read_row : head_row_q;
   assign free_count_o      = FreeCountW'(Fresh - fresh_q) + FreeCountW'(stored_q) +
       FreeCountW'(stage_count_q) + FreeCountW'(head_valid_q);

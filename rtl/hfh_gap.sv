@@ -23,6 +23,7 @@ module hfh_gap #(
     input hfh_pkg::hfh_subscription_t subscription_i[CFG.num_channels],
     input logic ring_backlog_i[CFG.num_rings],
     input logic space_ok_i[CFG.num_rings],
+    input logic ring_record_i[CFG.num_rings],
     output logic cell_write_valid_o,
     output hfh_pkg::hfh_cell_write_t cell_write_o,
     input logic [hfh_pkg::CellW-1:0] cell_write_cell_i,
@@ -44,7 +45,7 @@ module hfh_gap #(
   localparam int unsigned ChannelAddrW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
   localparam int unsigned NumRuns = 2 * CFG.max_gaps;
   localparam int unsigned NumPorts = 2;
-  localparam int unsigned LinkDepth = 4;
+  localparam int unsigned LinkDepth = 3;
   localparam int unsigned LinkCountW = $clog2(LinkDepth + 1);
   localparam int unsigned JobDepth = 16;
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
@@ -790,6 +791,7 @@ module hfh_gap #(
       .subscription_i(subscription_i),
       .ring_backlog_i(ring_backlog_i),
       .space_ok_i(space_ok_i),
+      .ring_record_i(ring_record_i),
       .drain_valid_o(drain_valid_o),
       .drain_flit_o(drain_flit_o),
       .drain_ready_i(drain_ready_i),

@@ -48,6 +48,7 @@ module hfh_gap_drain #(
     input hfh_pkg::hfh_subscription_t                         subscription_i   [     NumChannels],
     input logic                                               ring_backlog_i   [   CFG.num_rings],
     input logic                                               space_ok_i       [   CFG.num_rings],
+    input logic                                               ring_record_i    [   CFG.num_rings],
 
     // lane output
     output logic               drain_valid_o,
@@ -84,8 +85,8 @@ module hfh_gap_drain #(
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned Budget = 32;
   localparam int unsigned BudgetW = $clog2(Budget + 1);
-  localparam int unsigned PauseLimit = 2048;
-  localparam int unsigned PauseW = $clog2(PauseLimit + 1);
+  localparam int unsigned StallLimit = 2048;
+  localparam int unsigned StallW = $clog2(StallLimit + 1);
   localparam int unsigned CellsW = 8;
   localparam logic [PositionW-1:0] One = 1;
 
@@ -173,9 +174,8 @@ module hfh_gap_drain #(
   logic                              out_pop;
 
   // pause
-  logic                              pause_wanted   [NumChannels];
-  logic           [      PauseW-1:0] pause_count_q  [NumChannels];
-  logic                              free_run_q     [NumChannels];
+  logic           [      StallW-1:0] stall_count_q  [   NumRings];
+  logic                              ring_holds_q   [   NumRings];
   logic                              paused         [NumChannels];
 
   logic                              ready_channel  [NumChannels];
@@ -198,37 +198,35 @@ module hfh_gap_drain #(
 
   assign inflight = 2'(tag_valid_q[0]) + 2'(tag_valid_q[1]);
 
-  // pause, per channel
-  for (genvar c = 0; c < NumChannels; c++) begin : gen_pause
-    always_comb begin
-      pause_wanted[c] = 1'b0;
-      for (int unsigned r = 0; r < NumRings; r++) begin
-        if (subscription_i[c].ring_mask[r] && ring_backlog_i[r] && space_ok_i[r]) begin
-          pause_wanted[c] = 1'b1;
-        end
-      end
-      paused[c] = pause_wanted[c] && !free_run_q[c];
-      ready_channel[c] = list_valid_q[c][bank_q[c]] && !paused[c] &&
-          !(stop_valid_i && stop_channel_i == ChannelAddrW'(c));
-    end
-
-    // a pause that reaches the limit lets the list run to its end
+  // A ring holds drains while it is backlogged and has host space, unless it has gone
+  // StallLimit cycles backlogged without writing a record. The first record lets it hold again.
+  for (genvar r = 0; r < NumRings; r++) begin : gen_ring_pause
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        pause_count_q[c] <= '0;
-        free_run_q[c]    <= 1'b0;
+        stall_count_q[r] <= '0;
+        ring_holds_q[r]  <= 1'b0;
       end else begin
-        if (!list_valid_q[c][bank_q[c]]) begin
-          free_run_q[c] <= 1'b0;
-        end else if (pause_count_q[c] == PauseW'(PauseLimit - 1) && paused[c]) begin
-          free_run_q[c] <= 1'b1;
+        if (ring_record_i[r] || !ring_backlog_i[r]) begin
+          stall_count_q[r] <= '0;
+        end else if (stall_count_q[r] != StallW'(StallLimit)) begin
+          stall_count_q[r] <= stall_count_q[r] + 1'b1;
         end
-        if (paused[c] && list_valid_q[c][bank_q[c]]) begin
-          pause_count_q[c] <= pause_count_q[c] + 1'b1;
-        end else begin
-          pause_count_q[c] <= '0;
+        ring_holds_q[r] <= ring_backlog_i[r] && space_ok_i[r] &&
+            (ring_record_i[r] || stall_count_q[r] != StallW'(StallLimit));
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_pause
+    always_comb begin
+      paused[c] = 1'b0;
+      for (int unsigned r = 0; r < NumRings; r++) begin
+        if (subscription_i[c].ring_mask[r] && ring_holds_q[r]) begin
+          paused[c] = 1'b1;
         end
       end
+      ready_channel[c] = list_valid_q[c][bank_q[c]] && !paused[c] &&
+          !(stop_valid_i && stop_channel_i == ChannelAddrW'(c));
     end
   end
 

@@ -91,29 +91,87 @@ module tb_buf_smoke;
     return a < b ? a : b;
   endfunction
 
-  // next use, reserve and cap of one channel, and the change of its committed share
-  function automatic int account(input int channel, input int add, input int sub, input bit load,
-                                 input int new_reserve, input int new_cap, input int room,
-                                 output int next_used, output int next_reserve,
-                                 output int next_cap);
-    int rt;
-    int ct;
-    rt = load ? new_reserve : reserve_target[channel];
-    ct = load ? new_cap : cap_target[channel];
-    next_used = used[channel] + add - sub;
-    if (rt > reserve[channel]) begin
-      next_reserve = load ? min2(rt, max2(used[channel], reserve[channel]) + room) :
-          reserve[channel];
-    end else begin
-      next_reserve = max2(rt, min2(reserve[channel], next_used));
+  // events of the previous cycle, which the quota applies at this cycle's edge
+  typedef struct {
+    bit grant;
+    bit commit;
+    int channel;
+    int cells;
+    int charge;
+    int reserve_room;
+    int cap_room;
+    int reserve_target;
+    int cap_target;
+    bit free;
+    int free_channel;
+  } pending_t;
+
+  pending_t pending[NumLanes];
+  pending_t pending_next[NumLanes];
+  int settle = 0;
+  int early_refusals = 0;
+
+  // applied at the clock edge, from the state before it
+  task automatic apply_pending();
+    int room;
+    int grant_charges;
+    bit blocked;
+    int next_reserve[NumChannels];
+    int next_cap[NumChannels];
+    grant_charges = 0;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (pending[l].grant) grant_charges += pending[l].charge;
     end
-    if (ct > cap[channel]) begin
-      next_cap = load ? ct : cap[channel];
-    end else begin
-      next_cap = max2(ct, min2(cap[channel], max2(0, next_used - next_reserve)));
+    room = max2(NumCells - committed - grant_charges, 0);
+    for (int c = 0; c < NumChannels; c++) begin
+      next_reserve[c] = reserve[c];
+      next_cap[c] = cap[c];
     end
-    return max2(next_used, next_reserve) - max2(used[channel], reserve[channel]);
-  endfunction
+
+    blocked = 1'b0;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (quota_valid[l] && int'(quota[l].channel) == settle) blocked = 1'b1;
+      if ((pending[l].grant || pending[l].commit) && pending[l].channel == settle) blocked = 1'b1;
+      if (pending[l].free && pending[l].free_channel == settle) blocked = 1'b1;
+    end
+    if (!blocked) begin
+      int above;
+      if (reserve[settle] > reserve_target[settle]) begin
+        next_reserve[settle] = max2(reserve_target[settle], min2(reserve[settle], used[settle]));
+      end
+      above = max2(used[settle] - next_reserve[settle], 0);
+      if (cap[settle] > cap_target[settle]) begin
+        next_cap[settle] = max2(cap_target[settle], min2(cap[settle], above));
+      end
+    end
+
+    for (int l = 0; l < NumLanes; l++) begin
+      int channel;
+      channel = pending[l].channel;
+      if (pending[l].commit) begin
+        if (pending[l].reserve_target > reserve[channel]) begin
+          next_reserve[channel] =
+              min2(pending[l].reserve_target, max2(used[channel], reserve[channel]) + room);
+        end
+        if (pending[l].cap_target > cap[channel]) next_cap[channel] = pending[l].cap_target;
+        reserve_target[channel] = pending[l].reserve_target;
+        cap_target[channel] = pending[l].cap_target;
+        room = max2(room - pending[l].charge, 0);
+      end
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      if (pending[l].grant) used[pending[l].channel] += pending[l].cells;
+      if (pending[l].free) used[pending[l].free_channel] -= 1;
+    end
+    committed = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      reserve[c] = next_reserve[c];
+      cap[c] = next_cap[c];
+      committed += max2(used[c], reserve[c]);
+    end
+    settle  = (settle + 1) % NumChannels;
+    pending = pending_next;
+  endtask
 
   // address model
   typedef struct {
@@ -192,20 +250,12 @@ module tb_buf_smoke;
 
   // one cycle of stimulus, driven after the falling edge and checked before the rising edge
   task automatic step();
-    int grant_used[NumLanes];
     int grant_cells[NumLanes];
-    int next_used[NumLanes];
-    int next_reserve[NumLanes];
-    int next_cap[NumLanes];
-    int other_used[NumLanes];
-    int other_reserve[NumLanes];
-    int other_cap[NumLanes];
-    bit other_valid[NumLanes];
     bit load[NumLanes];
     int load_reserve[NumLanes];
     int load_cap[NumLanes];
-    int running;
-    int delta;
+    int charges;
+    int ahead;
     bit read_taken[NumLanes];
     bit link_done[NumLanes];
     bit freed[NumLanes];
@@ -300,25 +350,31 @@ module tb_buf_smoke;
     #1;
     now = cycle;
 
-    // quota answers against the model, lane 0 first
-    running = committed;
+    // quota answers against the model, lane 1 charged with lane 0's hold in full
+    charges = 0;
+    for (int l = 0; l < NumLanes; l++) charges += pending[l].charge;
+    ahead = 0;
     for (int l = 0; l < NumLanes; l++) begin
-      grant_used[l]  = 0;
       grant_cells[l] = 0;
-      other_valid[l] = 1'b0;
+      pending_next[l] = '{default: 0};
+      pending_next[l].free = cell_free_valid[l];
+      pending_next[l].free_channel = int'(cell_free[l].channel);
       if (quota_valid[l]) begin
         int channel;
-        int wanted;
-        int grow;
-        bit expect_grant;
-        bit same_free;
-        channel   = int'(quota[l].channel);
-        same_free = cell_free_valid[l] && int'(cell_free[l].channel) == channel;
+        channel = int'(quota[l].channel);
+        pending_next[l].channel = channel;
         if (quota[l].op == QUOTA_HOLD) begin
-          wanted = used[channel] + int'(quota[l].cells);
-          grow = max2(wanted, reserve[channel]) - max2(used[channel], reserve[channel]);
-          expect_grant = wanted <= reserve[channel] ||
-              (wanted <= reserve[channel] + cap[channel] && running + grow <= NumCells);
+          int cells_asked;
+          int reserve_room;
+          int cap_room;
+          bit own;
+          bit expect_grant;
+          cells_asked = int'(quota[l].cells);
+          own = pending[l].grant && pending[l].channel == channel;
+          reserve_room = own ? pending[l].reserve_room : max2(reserve[channel] - used[channel], 0);
+          cap_room = own ? pending[l].cap_room : reserve[channel] + cap[channel] - used[channel];
+          expect_grant = cells_asked <= cap_room && (cells_asked <= reserve_room ||
+              cells_asked + charges + ahead <= reserve_room + NumCells - committed);
           if (quota_grant[l] !== expect_grant) begin
             fail($sformatf(
                  "lane %0d channel %0d hold of %0d: grant %0b, model %0b",
@@ -330,35 +386,28 @@ module tb_buf_smoke;
                  ));
           end
           if (expect_grant) begin
-            grant_cells[l] = int'(quota[l].cells);
+            grant_cells[l] = cells_asked;
             granted++;
           end else begin
             refused++;
+            if (cells_asked <= cap_room &&
+                cells_asked <= reserve_room + NumCells - committed - charges) begin
+              early_refusals++;
+            end
           end
+          pending_next[l].grant = expect_grant;
+          pending_next[l].cells = cells_asked;
+          pending_next[l].charge = expect_grant ? max2(cells_asked - reserve_room, 0) : 0;
+          pending_next[l].reserve_room = max2(reserve_room - cells_asked, 0);
+          pending_next[l].cap_room = cap_room - cells_asked;
+          ahead += cells_asked;
+        end else begin
+          if (quota_grant[l] !== 1'b1) fail($sformatf("lane %0d commit not granted", l));
+          pending_next[l].commit = 1'b1;
+          pending_next[l].reserve_target = load_reserve[l];
+          pending_next[l].cap_target = load_cap[l];
+          pending_next[l].charge = max2(load_reserve[l] - reserve[channel], 0);
         end
-        delta = account(
-            channel,
-            grant_cells[l],
-            same_free,
-            load[l],
-            load_reserve[l],
-            load_cap[l],
-            NumCells - running,
-            next_used[l],
-            next_reserve[l],
-            next_cap[l]
-        );
-        running += delta;
-      end
-    end
-    for (int l = 0; l < NumLanes; l++) begin
-      if (cell_free_valid[l] && !(quota_valid[l] && quota[l].channel == cell_free[l].channel)) begin
-        int channel;
-        channel = int'(cell_free[l].channel);
-        other_valid[l] = 1'b1;
-        running += account(
-            channel, 0, 1, 1'b0, 0, 0, 0, other_used[l], other_reserve[l], other_cap[l]
-        );
       end
     end
 
@@ -390,33 +439,16 @@ module tb_buf_smoke;
     @(posedge clk);
 
     // model update at the clock edge
+    apply_pending();
     for (int l = 0; l < NumLanes; l++) begin
-      if (quota_valid[l]) begin
-        int channel;
-        channel = int'(quota[l].channel);
-        used[channel] = next_used[l];
-        reserve[channel] = next_reserve[l];
-        cap[channel] = next_cap[l];
-        if (load[l]) begin
-          reserve_target[channel] = load_reserve[l];
-          cap_target[channel] = load_cap[l];
-        end
-        if (grant_cells[l] != 0) begin
-          bit to_side;
-          to_side = $urandom_range(0, 3) == 0;
-          holds[l].push_back('{channel: channel, left: grant_cells[l], to_side: to_side});
-          if (to_side) side_holds[l]++;
-        end
-      end
-      if (other_valid[l]) begin
-        int channel;
-        channel = int'(cell_free[l].channel);
-        used[channel] = other_used[l];
-        reserve[channel] = other_reserve[l];
-        cap[channel] = other_cap[l];
+      if (grant_cells[l] != 0) begin
+        bit to_side;
+        to_side = $urandom_range(0, 3) == 0;
+        holds[l].push_back('{channel: pending[l].channel, left: grant_cells[l], to_side: to_side
+                           });
+        if (to_side) side_holds[l]++;
       end
     end
-    committed = running;
 
     for (int l = 0; l < NumLanes; l++) begin
       if (freed[l]) begin
@@ -555,15 +587,16 @@ module tb_buf_smoke;
     end
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
 
     // random holds, commits, reads, joins and frees
     repeat (RandomCycles) begin
       step();
       check_counts();
     end
-    $display("random phase: %0d holds granted, %0d refused, %0d read conflicts, %0d joins",
-             granted, refused, conflicts, joins);
+    $display(
+        "random phase: %0d holds granted, %0d refused (%0d only because lane 0 was charged in full), %0d read conflicts, %0d joins",
+        granted, refused, early_refusals, conflicts, joins);
     $display("reads from the write queue %0d, links from the link queue %0d", queue_hits,
              link_hits);
     if (queue_hits == 0 || link_hits == 0 || conflicts == 0 || joins == 0) begin

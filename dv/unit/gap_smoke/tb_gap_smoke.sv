@@ -37,6 +37,7 @@ module tb_gap_smoke;
   hfh_subscription_t                subscription    [     NumChannels];
   logic                             ring_backlog    [        NumRings];
   logic                             space_ok        [        NumRings];
+  logic                             ring_record     [        NumRings];
 
   // hfh_buf ports, lane 1 idle
   logic                             cell_write_valid[        NumLanes];
@@ -82,6 +83,7 @@ module tb_gap_smoke;
         .subscription_i    (subscription),
         .ring_backlog_i    (ring_backlog),
         .space_ok_i        (space_ok),
+        .ring_record_i     (ring_record),
         .cell_write_valid_o(cell_write_valid[l]),
         .cell_write_o      (cell_write[l]),
         .cell_write_cell_i (cell_write_cell[l]),
@@ -708,6 +710,7 @@ module tb_gap_smoke;
     for (int r = 0; r < NumRings; r++) begin
       ring_backlog[r] = 1'b0;
       space_ok[r] = 1'b1;
+      ring_record[r] = 1'b0;
     end
     for (int c = 0; c < Channels; c++) begin
       expected[c] = 0;
@@ -818,11 +821,13 @@ module tb_gap_smoke;
       fail("the random phase missed a placement kind, a discard or an expiry");
     end
 
-    // drain pause: channel 0 holds a run behind a gap while its ring is backlogged
+    // drain pause: channel 0 holds a run behind a gap while its ring is backlogged, and the ring
+    // writes a record every 100 cycles and then stops
     begin
       int c;
       int base;
-      int paused_at;
+      int closed_at;
+      int stopped_at;
       int resumed;
       c = 0;
       base = Positions;
@@ -835,19 +840,27 @@ module tb_gap_smoke;
       @(negedge clk);
       #2;
       send_packet('{channel: c, first: base, count: 1});
-      paused_at = cycle;
-      while (next_out[c] != base + 41 && cycle - paused_at < 3 * PauseLimit) begin
+      closed_at = cycle;
+      while (cycle - closed_at < 3 * PauseLimit) begin
         @(negedge clk);
-        if (next_out[c] > base + 1 && next_out[c] < base + 41 &&
-            cycle - paused_at < PauseLimit - 10) begin
-          fail("a paused drain sent an item");
+        ring_record[c%NumRings] = (cycle - closed_at) % 100 == 99;
+        if (next_out[c] > base + 1)
+          fail("a drain was sent to a backlogged ring that makes progress");
+      end
+      ring_record[c%NumRings] = 1'b0;
+      stopped_at = cycle;
+      while (next_out[c] != base + 41 && cycle - stopped_at < 3 * PauseLimit) begin
+        @(negedge clk);
+        if (next_out[c] > base + 1 && cycle - stopped_at < PauseLimit - 100) begin
+          fail("the drain resumed before its ring went the limit without a record");
         end
       end
-      resumed = last_drain_cycle[c] - paused_at;
-      $display("drain pause: the list of 40 items finished %0d cycles after the gap closed",
-               resumed);
-      if (next_out[c] != base + 41) fail("the paused drain never finished");
-      if (resumed < PauseLimit) fail("the drain pause ended before its limit");
+      resumed = last_drain_cycle[c] - stopped_at;
+      $display(
+          "drain pause: held %0d cycles while the ring wrote records, then the list of 40 items finished %0d cycles after its last record",
+          3 * PauseLimit, resumed);
+      if (next_out[c] != base + 41) fail("the drain never finished after its ring stopped");
+      if (resumed > PauseLimit + 200) fail("the drain waited too long for a ring that stopped");
       ring_backlog[c%NumRings] = 1'b0;
       wait_quiet();
     end

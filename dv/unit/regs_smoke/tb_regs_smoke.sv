@@ -211,6 +211,13 @@ module tb_regs_smoke;
     $fatal(1);
   endtask
 
+  // only the request ring's entry carries the write limits
+  always @(posedge clk)
+    if (rst_n)
+      for (int r = 0; r < DataRings; r++)
+        if (ring_cfg[r].write_bursts != '0 || ring_cfg[r].write_beats != '0)
+          fail($sformatf("write limit fields of data ring %0d are not 0", r));
+
   // AXI4-Lite master, driven at the falling edge
   task automatic send_aw(input logic [19:0] address);
     lite_req.aw_valid = 1'b1;
