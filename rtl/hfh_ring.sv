@@ -69,27 +69,53 @@ module hfh_ring #(
   localparam int unsigned RequestIndex = CFG.num_rings;
   localparam logic [1:0] RespDecErr = 2'b11;
 
-  // configuration views
+  // settings that feed deep logic, the host read pointers and quiesce, registered at the port
   hfh_ring_mode_e             mode         [Rings];
-  logic           [     63:0] base         [Rings];
-  logic           [      4:0] size_log2    [Rings];
+  logic           [     31:0] ring_size    [Rings];
+  logic           [     31:0] ring_mask    [Rings];
   logic           [TickW-1:0] publish_timer[Rings];
-  logic           [TickW-1:0] combine_timer[Rings];
   logic           [     31:0] threshold    [Rings];
-  logic           [     63:0] writeback    [Rings];
+  logic           [     31:0] read_pointer [Rings];
   logic           [Rings-1:0] irq_enable;
-  logic           [Rings-1:0] irq_clear;
+  logic                       quiesce;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < Rings; r++) begin
+        mode[r]          <= RING_LOW_LATENCY;
+        ring_size[r]     <= 32'd1;
+        ring_mask[r]     <= '0;
+        publish_timer[r] <= '0;
+        threshold[r]     <= '0;
+        read_pointer[r]  <= '0;
+      end
+      irq_enable <= '0;
+      quiesce    <= 1'b0;
+    end else begin
+      for (int r = 0; r < Rings; r++) begin
+        mode[r]          <= ring_cfg_i[r].mode;
+        ring_size[r]     <= 32'd1 << ring_cfg_i[r].size_log2;
+        ring_mask[r]     <= (32'd1 << ring_cfg_i[r].size_log2) - 32'd1;
+        publish_timer[r] <= ring_cfg_i[r].publish_timer;
+        threshold[r]     <= ring_cfg_i[r].threshold;
+        read_pointer[r]  <= read_pointer_i[r];
+        irq_enable[r]    <= ring_cfg_i[r].irq_enable;
+      end
+      quiesce <= quiesce_i;
+    end
+  end
+
+  // settings used near a register
+  logic [     63:0] base         [Rings];
+  logic [TickW-1:0] combine_timer[Rings];
+  logic [     63:0] writeback    [Rings];
+  logic [Rings-1:0] irq_clear;
 
   always_comb begin
     for (int r = 0; r < Rings; r++) begin
-      mode[r]          = ring_cfg_i[r].mode;
       base[r]          = ring_cfg_i[r].base;
-      size_log2[r]     = ring_cfg_i[r].size_log2;
-      publish_timer[r] = ring_cfg_i[r].publish_timer;
       combine_timer[r] = ring_cfg_i[r].combine_timer;
-      threshold[r]     = ring_cfg_i[r].threshold;
       writeback[r]     = ring_cfg_i[r].writeback;
-      irq_enable[r]    = ring_cfg_i[r].irq_enable;
       irq_clear[r]     = irq_clear_i[r];
     end
   end
@@ -185,11 +211,12 @@ module hfh_ring #(
   ) u_pop (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .size_log2_i         (size_log2),
-      .read_pointer_i      (read_pointer_i),
+      .ring_size_i         (ring_size),
+      .ring_mask_i         (ring_mask),
+      .read_pointer_i      (read_pointer),
       .ring_active_i       (ring_active),
       .ring_clear_i        (ring_clear),
-      .quiesce_i           (quiesce_i),
+      .quiesce_i           (quiesce),
       .pop_valid_i         (pop_valid_i),
       .pop_ring_i          (pop_ring_i),
       .pop_sop_i           (pop_sop_i),
@@ -295,17 +322,18 @@ module hfh_ring #(
   ) u_publish (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .size_log2_i        (size_log2),
+      .ring_size_i        (ring_size),
+      .ring_mask_i        (ring_mask),
       .publish_timer_i    (publish_timer),
       .threshold_i        (threshold),
       .writeback_i        (writeback),
-      .read_pointer_i     (read_pointer_i),
+      .read_pointer_i     (read_pointer),
       .irq_enable_i       (irq_enable),
       .ring_active_i      (ring_active),
       .ring_clear_i       (ring_clear),
       .irq_clear_i        (irq_clear),
       .tick_i             (tick_i),
-      .quiesce_i          (quiesce_i),
+      .quiesce_i          (quiesce),
       .record_valid_i     (record_valid),
       .record_ring_i      (record_ring),
       .record_end_i       (record_end),
@@ -369,13 +397,13 @@ module hfh_ring #(
       .rst_ni         (rst_ni),
       .mode_i         (mode),
       .base_i         (base),
-      .size_log2_i    (size_log2),
+      .ring_mask_i    (ring_mask),
       .combine_timer_i(combine_timer),
       .ring_active_i  (ring_active),
       .ring_clear_i   (ring_clear),
       .flush_i        (flush),
       .tick_i         (tick_i),
-      .quiesce_i      (quiesce_i),
+      .quiesce_i      (quiesce),
       .event_valid_i  (event_valid),
       .event_i        (event_group),
       .post_valid_i   (post_valid),
@@ -529,7 +557,7 @@ module hfh_ring #(
     if (!rst_ni) begin
       idle_o <= 1'b0;
     end else begin
-      idle_o <= quiesce_i && bursts == '0 && w_empty;
+      idle_o <= quiesce && bursts == '0 && w_empty;
     end
   end
 

@@ -11,7 +11,7 @@ module hfh_ring_burst #(
 
     input hfh_pkg::hfh_ring_mode_e                      mode_i         [Rings],
     input logic                    [              63:0] base_i         [Rings],
-    input logic                    [               4:0] size_log2_i    [Rings],
+    input logic                    [              31:0] ring_mask_i    [Rings],
     input logic                    [hfh_pkg::TickW-1:0] combine_timer_i[Rings],
     input logic                    [         Rings-1:0] ring_active_i,
     input logic                    [         Rings-1:0] ring_clear_i,
@@ -69,14 +69,6 @@ module hfh_ring_burst #(
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [2:0] SizeBeat = 3'd6;
 
-  logic [31:0] ring_mask[Rings];
-
-  always_comb begin
-    for (int r = 0; r < Rings; r++) begin
-      ring_mask[r] = (32'd1 << size_log2_i[r]) - 32'd1;
-    end
-  end
-
   // per-ring positions in the ring's byte stream
   logic [     31:0] written_q      [Rings];
   logic [     31:0] complete_q     [Rings];
@@ -120,7 +112,7 @@ module hfh_ring_burst #(
       partial_ok[r] = (mode_i[r] == RING_LOW_LATENCY) ? pending[r]
           : ((flush_i[r] || combine_due_q[r]) && staged[r]);
       ready[r] = full[r] || partial_ok[r];
-      last_block[r] = &(issued_q[r][29:8] | ~ring_mask[r][29:8]);
+      last_block[r] = &(issued_q[r][29:8] | ~ring_mask_i[r][29:8]);
 
       if (full[r]) begin
         last_word[r] = jump_here[r] ? jump_word_q[r] : 5'd31;
@@ -342,7 +334,7 @@ module hfh_ring_burst #(
       ready_q <= ready & ring_active_i;
 
       for (int r = 0; r < Rings; r++) begin
-        write_pointer_o[r] <= complete_q[r] & ring_mask[r];
+        write_pointer_o[r] <= complete_q[r] & ring_mask_i[r];
 
         if (ring_clear_i[r]) begin
           written_q[r]       <= '0;

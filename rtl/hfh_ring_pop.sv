@@ -9,7 +9,8 @@ module hfh_ring_pop #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic [      4:0] size_log2_i   [Rings],
+    input logic [     31:0] ring_size_i   [Rings],
+    input logic [     31:0] ring_mask_i   [Rings],
     input logic [     31:0] read_pointer_i[Rings],
     input logic [Rings-1:0] ring_active_i,
     input logic [Rings-1:0] ring_clear_i,
@@ -88,17 +89,6 @@ module hfh_ring_pop #(
     logic             sop;
     logic [16:0]      bytes;
   } entry_t;
-
-  // ring geometry
-  logic [31:0] ring_size[Rings];
-  logic [31:0] ring_mask[Rings];
-
-  always_comb begin
-    for (int r = 0; r < Rings; r++) begin
-      ring_size[r] = 32'd1 << size_log2_i[r];
-      ring_mask[r] = ring_size[r] - 32'd1;
-    end
-  end
 
   logic running_q;
 
@@ -304,8 +294,8 @@ module hfh_ring_pop #(
       if (head.ring == RingW'(r)) begin
         ring_on      = ring_active_i[r];
         position_now = position_q[r];
-        size_now     = ring_size[r];
-        mask_now     = ring_mask[r];
+        size_now     = ring_size_i[r];
+        mask_now     = ring_mask_i[r];
         slot_now     = slot_q[r];
         live_now     = live_q[r];
       end
@@ -482,7 +472,7 @@ module hfh_ring_pop #(
       for (int r = 0; r < Rings; r++) begin
         logic [31:0] freed;
         logic [31:0] refund;
-        freed  = (read_pointer_i[r] - read_q[r]) & ring_mask[r] & ~32'd7;
+        freed  = (read_pointer_i[r] - read_q[r]) & ring_mask_i[r] & ~32'd7;
         refund = '0;
         if (take && head.sop && !discard && head.ring == RingW'(r)) begin
           refund = 32'(head.bytes) - 32'd8 - skip_q;
@@ -517,7 +507,7 @@ module hfh_ring_pop #(
           end
         end
         busy_o[r] <= busy;
-        room_o[r] <= live_q[r] <= 3'd2;
+        room_o[r] <= live_q[r] <= 3'd3;
       end
     end
   end
@@ -527,7 +517,8 @@ module hfh_ring_pop #(
   ) u_space (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .size_log2_i       (size_log2_i),
+      .ring_size_i       (ring_size_i),
+      .ring_mask_i       (ring_mask_i),
       .read_pointer_i    (read_pointer_i),
       .alloc_position_i  (position_q),
       .ring_active_i     (ring_active_i),

@@ -8,7 +8,8 @@ module hfh_ring_publish #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic [               4:0] size_log2_i    [Rings],
+    input logic [              31:0] ring_size_i    [Rings],
+    input logic [              31:0] ring_mask_i    [Rings],
     input logic [hfh_pkg::TickW-1:0] publish_timer_i[Rings],
     input logic [              31:0] threshold_i    [Rings],
     input logic [              63:0] writeback_i    [Rings],
@@ -49,16 +50,6 @@ module hfh_ring_publish #(
 
   import hfh_pkg::*;
 
-  logic [31:0] ring_size[Rings];
-  logic [31:0] ring_mask[Rings];
-
-  always_comb begin
-    for (int r = 0; r < Rings; r++) begin
-      ring_size[r] = 32'd1 << size_log2_i[r];
-      ring_mask[r] = ring_size[r] - 32'd1;
-    end
-  end
-
   // free space after each record, two stages
   logic             check_valid_q;
   logic [RingW-1:0] check_ring_q;
@@ -77,10 +68,10 @@ module hfh_ring_publish #(
     check_low   = 1'b0;
     for (int r = 0; r < Rings; r++) begin
       if (record_ring_i == RingW'(r)) begin
-        record_used = (record_end_i - read_pointer_i[r]) & ring_mask[r];
+        record_used = (record_end_i - read_pointer_i[r]) & ring_mask_i[r];
       end
       if (check_ring_q == RingW'(r)) begin
-        check_low = ring_size[r] - check_used_q < threshold_i[r];
+        check_low = ring_size_i[r] - check_used_q < threshold_i[r];
       end
     end
   end
@@ -165,9 +156,9 @@ module hfh_ring_publish #(
     for (int r = 0; r < Rings; r++) begin
       if (post_ring == RingW'(r)) begin
         post_address_o  = writeback_i[r];
-        post_pointer_o  = target_q[r] & ring_mask[r];
+        post_pointer_o  = target_q[r] & ring_mask_i[r];
         post_position_o = target_q[r];
-        post_data_o     = {count_q[r] + 32'd1, target_q[r] & ring_mask[r]};
+        post_data_o     = {count_q[r] + 32'd1, target_q[r] & ring_mask_i[r]};
       end
     end
   end
@@ -182,6 +173,7 @@ module hfh_ring_publish #(
   logic [Rings-1:0] expire;
   logic [Rings-1:0] start;
   logic [     31:0] end_now     [Rings];
+  logic [     31:0] acked_next  [Rings];
 
   always_comb begin
     for (int r = 0; r < Rings; r++) begin
@@ -192,6 +184,8 @@ module hfh_ring_publish #(
       expire[r] = timer_run_q[r] && tick_i && publish_timer_i[r] != '0 &&
           timer_q[r] + TickW'(1) >= publish_timer_i[r];
       start[r] = expire[r] || (record_here[r] && verdict_fire_q);
+      acked_next[r] = (done_here[r] && !done_publish_i && !done_error_i && !error_seen_q[r]) ?
+          done_value_i : acked_q[r];
     end
   end
 
@@ -222,7 +216,8 @@ module hfh_ring_publish #(
 
       for (int r = 0; r < Rings; r++) begin
         publish_o[r] <= issue_here[r];
-        covered_q[r] <= $signed(acked_q[r] - target_q[r]) >= 0;
+        // compared against the value the response brings, which saves a cycle on every publish
+        covered_q[r] <= $signed(acked_next[r] - target_q[r]) >= 0;
 
         if (ring_clear_i[r]) begin
           last_end_q[r]          <= '0;
@@ -273,7 +268,7 @@ module hfh_ring_publish #(
           if (issue_here[r]) begin
             outstanding_q[r]       <= 1'b1;
             count_q[r]             <= count_q[r] + 32'd1;
-            published_pointer_o[r] <= target_q[r] & ring_mask[r];
+            published_pointer_o[r] <= target_q[r] & ring_mask_i[r];
           end
 
           if (done_here[r] && done_publish_i) begin
@@ -283,9 +278,7 @@ module hfh_ring_publish #(
           if (done_here[r] && done_error_i) begin
             error_seen_q[r] <= 1'b1;
           end
-          if (done_here[r] && !done_publish_i && !done_error_i && !error_seen_q[r]) begin
-            acked_q[r] <= done_value_i;
-          end
+          acked_q[r] <= acked_next[r];
         end
 
         // the interrupt status survives a disable and clears only by software, and a ring

@@ -9,7 +9,8 @@ module hfh_ring_space #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic [      4:0] size_log2_i       [        Rings],
+    input logic [     31:0] ring_size_i       [        Rings],
+    input logic [     31:0] ring_mask_i       [        Rings],
     input logic [     31:0] read_pointer_i    [        Rings],
     input logic [     31:0] alloc_position_i  [        Rings],
     input logic [Rings-1:0] ring_active_i,
@@ -34,16 +35,6 @@ module hfh_ring_space #(
     end
   endfunction
 
-  logic [31:0] ring_size[Rings];
-  logic [31:0] ring_mask[Rings];
-
-  always_comb begin
-    for (int r = 0; r < Rings; r++) begin
-      ring_size[r] = 32'd1 << size_log2_i[r];
-      ring_mask[r] = ring_size[r] - 32'd1;
-    end
-  end
-
   // used bytes and distance to the ring end, then free space with and without a wrap
   logic        [31:0] used_q     [Rings];
   logic        [31:0] tail_q     [Rings];
@@ -60,11 +51,11 @@ module hfh_ring_space #(
       end
     end else begin
       for (int r = 0; r < Rings; r++) begin
-        used_q[r] <= (alloc_position_i[r] - read_pointer_i[r]) & ring_mask[r];
-        tail_q[r] <= ring_size[r] - (alloc_position_i[r] & ring_mask[r]);
-        free_q[r] <= $signed({1'b0, ring_size[r]}) - 33'sd64 - $signed({1'b0, used_q[r]});
+        used_q[r] <= (alloc_position_i[r] - read_pointer_i[r]) & ring_mask_i[r];
+        tail_q[r] <= ring_size_i[r] - (alloc_position_i[r] & ring_mask_i[r]);
+        free_q[r] <= $signed({1'b0, ring_size_i[r]}) - 33'sd64 - $signed({1'b0, used_q[r]});
         wrap_free_q[r] <= $signed(
-            {1'b0, ring_size[r]}
+            {1'b0, ring_size_i[r]}
         ) - 33'sd64 - $signed(
             {1'b0, used_q[r]}
         ) - $signed(
@@ -107,8 +98,9 @@ module hfh_ring_space #(
 `ifndef SYNTHESIS
   for (genvar r = 0; r < Rings; r++) begin : gen_check
     ring_size_range_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ring_active_i[r] |-> size_log2_i[r] >= 5'd12 && size_log2_i[r] <= 5'd30);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ring_active_i[r] |-> $onehot(
+        ring_size_i[r]
+    ) && ring_size_i[r] >= 32'd4096 && ring_size_i[r] <= 32'd1 << 30);
   end
 `endif
 

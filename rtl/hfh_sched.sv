@@ -133,6 +133,7 @@ module hfh_sched #(
   logic        [ NumSlots-1:0] slot_urgent;
   logic        [   BytesW-1:0] slot_head        [NumSlots];
   logic        [   FlitsW-1:0] slot_flits       [NumSlots];
+  logic        [ NumSlots-1:0] slot_fits;
   logic        [ NumSlots-1:0] slot_ok;
   logic        [ NumSlots-1:0] slot_live;
 
@@ -212,7 +213,8 @@ module hfh_sched #(
     for (int unsigned s = 0; s < NumSlots; s++) begin
       charge[s] = $signed({{(CreditW - BytesW - 1) {1'b0}}, slot_head[s], 1'b0}) - CreditW'(8);
       slot_live[s] = ring_active_i[s] && ring_cfg_i[s].enable;
-      slot_ok[s] = slot_avail[s] && credit_q[s] >= charge[s] && slot_live[s] && ring_room_i[s];
+      slot_fits[s] = slot_avail[s] && credit_q[s] >= charge[s] && slot_live[s];
+      slot_ok[s] = slot_fits[s] && ring_room_i[s];
     end
   end
 
@@ -249,7 +251,7 @@ module hfh_sched #(
       deficit_visit[s] = clamp_deficit(deficit_sum + quantum_wide);
       deficit_spend[s] = clamp_deficit(deficit_sum + quantum_wide - head_wide);
       covers[s] = deficit_sum >= head_wide;
-      covers_visit[s] = deficit_sum + quantum_wide >= head_wide;
+      covers_visit[s] = deficit_sum + quantum_wide >= head_wide && ring_room_i[s];
     end
   end
 
@@ -258,16 +260,22 @@ module hfh_sched #(
     for (int unsigned s = 0; s < NumSlots; s++) begin
       urgent_open[s] = slot_ok[s] && slot_urgent[s] && urgent_bucket_q[s] > 0;
       min_open[s]    = slot_ok[s] && min_bucket_q[s] > 0;
-      dwrr_open[s]   = slot_ok[s] && s != Request && quantum_q[s] != '0;
+      dwrr_open[s]   = slot_fits[s] && s != Request && quantum_q[s] != '0;
     end
     urgent_pick = pick_after(urgent_open, urgent_pointer_q);
     min_pick = pick_after(min_open, min_pointer_q);
     visit_pick = pick_after(dwrr_open, dwrr_pointer_q);
 
-    turn_go = dwrr_open[dwrr_pointer_q] && covers[dwrr_pointer_q];
-    // the turn ring keeps its turn while the queue it just popped holds its next record
-    turn_wait = !turn_go && slot_stale[dwrr_pointer_q] && !slot_avail[dwrr_pointer_q] &&
-        deficit_q[dwrr_pointer_q] > 0 && dwrr_pointer_q != SlotAddrW'(Request);
+    turn_go = dwrr_open[dwrr_pointer_q] && covers[dwrr_pointer_q] && ring_room_i[dwrr_pointer_q];
+
+    // The turn ring keeps its turn while the queue it just popped holds its next record, and
+    // while its staging blocks are all in flight. Staging room is freed only as the shared W
+    // channel drains, so passing the ring over would let the write side and not the weights set
+    // the shares.
+    turn_wait = dwrr_pointer_q != SlotAddrW'(Request) && !turn_go &&
+        ((slot_stale[dwrr_pointer_q] && !slot_avail[dwrr_pointer_q] &&
+        deficit_q[dwrr_pointer_q] > 0) ||
+        (dwrr_open[dwrr_pointer_q] && covers[dwrr_pointer_q] && !ring_room_i[dwrr_pointer_q]));
 
     continue_pop = !hold_i && flits_left_q != '0 && slot_live[hold_slot_q];
     choose = 1'b0;
@@ -288,7 +296,8 @@ module hfh_sched #(
         choice_class = CLASS_DWRR;
         choice_slot  = dwrr_pointer_q;
       end else if (!turn_wait && dwrr_open != '0) begin
-        // a visit adds the quantum, and the record goes at once when the sum covers it
+        // a visit adds the quantum, and the record goes at once when the sum covers it and the
+        // ring has staging room
         visit        = 1'b1;
         choose       = covers_visit[visit_pick];
         choice_class = CLASS_DWRR;
@@ -401,7 +410,7 @@ module hfh_sched #(
 
   chosen_ring_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      choose |-> slot_avail[choice_slot] && ring_active_i[choice_slot]);
+      choose |-> slot_avail[choice_slot] && ring_active_i[choice_slot] && ring_room_i[choice_slot]);
 
   credit_never_short_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -44,7 +44,6 @@ struct item {
   int urgent;
   int made_here;
   uint64_t tag;
-  long packet_tag;
   int flits_popped;
   int packet_flits;
   uint8_t *data;
@@ -342,10 +341,6 @@ struct contiguity {
   int snapshot_dropping;
   int packet_dropping;
   int packet_open;
-  long packet_tag;
-  uint64_t packet_expected;
-  int packet_valid;
-  int packet_epoch;
   uint64_t packet_position;
   int packet_next_index;
   int reserve_left;
@@ -367,7 +362,6 @@ static struct {
   int size_log2[DATA_RINGS];
   struct contiguity state[CHANNELS][DATA_RINGS];
   struct queue_entry_state queue[DATA_RINGS][LANES];
-  long next_tag;
   int lane;
   int target[DATA_RINGS];
   int need[DATA_RINGS];
@@ -488,10 +482,19 @@ int hfh_ref_fanout_item(int lane) {
       s->epoch = staging.epoch;
     }
     if (staging.packet_mode && s->packet_dropping) fan.forced_drop[r] = 1;
+    /* a ring that joined the channel inside a packet has no decision for it and drops the rest */
+    if (staging.packet_mode && staging.kind == KIND_MESSAGE && !staging.first && !s->packet_open)
+      fan.forced_drop[r] = 1;
+    /* any message of a packet may be as long as its bound, so a bound beyond the record limit
+       drops the packet whole at its first message */
+    if (staging.packet_mode && staging.kind == KIND_MESSAGE && staging.first) {
+      int bound = staging.packet_flits > flits ? staging.packet_flits : flits;
+      if (bound * 64 + 32 > (1 << fan.size_log2[r]) / 2 - 32) fan.forced_drop[r] = 1;
+    }
     if (hfh_ref_record_bytes(staging.kind, staging.length) > (1 << fan.size_log2[r]) / 2 - 32)
       fan.forced_drop[r] = 1;
     if (snapshot_inner && s->snapshot_dropping) fan.forced_drop[r] = 1;
-    if (staging.kind != KIND_SESSION && !(snapshot_inner && s->in_snapshot) &&
+    if (staging.kind != KIND_SESSION && !snapshot_inner &&
         !(staging.packet_mode && s->packet_open) && staging.position != s->expected) {
       struct item *g = &fan.gap[r];
       memset(g, 0, sizeof(*g));
@@ -527,7 +530,7 @@ int hfh_ref_fanout_need(int ring) { return fan.need[ring]; }
 
 /*
  * applies the decision for one offered ring and returns the flits added to the queue, or
- * -1 when a dropped packet had items already taken by the reader.
+ * -1 when a message of a packet already partly queued is dropped.
  */
 int hfh_ref_fanout_commit(int ring, int accept) {
   int channel = staging.channel;
@@ -545,10 +548,6 @@ int hfh_ref_fanout_commit(int ring, int accept) {
     int flits = hfh_ref_item_flits(staging.kind, staging.length);
     if (staging.packet_mode && !s->packet_open) {
       s->packet_open = 1;
-      s->packet_tag = ++fan.next_tag;
-      s->packet_valid = s->valid;
-      s->packet_expected = s->expected;
-      s->packet_epoch = s->epoch;
       if (staging.kind == KIND_MESSAGE) {
         int bound = staging.packet_flits > flits ? staging.packet_flits : flits;
         s->reserve_left = bound;
@@ -565,13 +564,11 @@ int hfh_ref_fanout_commit(int ring, int accept) {
     }
     if (fan.gap_valid[ring]) {
       struct item *g = item_copy(&fan.gap[ring]);
-      g->packet_tag = staging.packet_mode ? s->packet_tag : 0;
       fifo_push(&q->entries, g);
     }
     {
       struct item *it = item_copy(&staging);
       it->urgent = (fan.urgent_kinds[channel][ring] >> (staging.kind & 7)) & 1;
-      it->packet_tag = staging.packet_mode ? s->packet_tag : 0;
       fifo_push(&q->entries, it);
       added += hfh_ref_item_flits(it->kind, it->length);
     }
@@ -583,20 +580,10 @@ int hfh_ref_fanout_commit(int ring, int accept) {
   } else {
     q->drops++;
     if (staging.packet_mode) {
+      /* a packet is decided whole at its first message, and later messages draw on its
+         reservation, so an open packet loses a message only beyond its bound */
+      if (s->packet_open) status = -1;
       release_reservation(s, ring);
-      if (s->packet_open) {
-        for (int i = q->entries.count - 1; i >= 0; i--) {
-          struct item *it = fifo_at(&q->entries, i);
-          if (it->packet_tag != s->packet_tag) continue;
-          if (it->flits_popped) status = -1;
-          if (!it->made_here) q->drops++;
-          item_free(it);
-          fifo_remove(&q->entries, i);
-        }
-        s->valid = s->packet_valid;
-        s->expected = s->packet_expected;
-        s->epoch = s->packet_epoch;
-      }
       s->packet_open = 0;
       s->packet_dropping = 1;
     }

@@ -20,6 +20,9 @@ module tb_fanout;
   localparam int Stable = 12;
   localparam int StatusLag = 4;
   localparam int TimeStep = 3;
+  // a popped record may still show as the next one while the registered status catches up
+  localparam int SizeLinger = 8;
+  localparam int DeliveryGapBytes = 32;
 
   class lane_item;
     hfh_item_t item;
@@ -68,6 +71,13 @@ module tb_fanout;
     int from;
     int to;
   } window_t;
+
+  typedef struct {
+    int due;
+    int ring;
+    int lane;
+    int bytes;
+  } size_release_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -171,8 +181,15 @@ module tb_fanout;
   longint packet_drops = 0;
   longint snapshot_drops = 0;
   longint oversize_drops = 0;
+  longint bound_drops = 0;
   longint status_checks = 0;
   longint next_checks = 0;
+  longint next_checks_busy = 0;
+
+  // record sizes of the items queued per ring and lane, for the next-record check in every cycle
+  int queued_sizes[Rings][Lanes][int];
+  size_release_t size_releases[$];
+  int enable_changed[Rings];
   longint backlog_seen = 0;
   longint urgent_seen = 0;
 
@@ -403,11 +420,21 @@ module tb_fanout;
                 int'(entry.item.kind), int'(entry.item.length)
             ) > (1 << ring_size_log2[ring]) / 2 - 32)
           oversize_drops++;
+        if (entry.item.packet_mode && entry.item.first_in_packet &&
+            64 * int'(entry.item.packet_flits) + 32 > (1 << ring_size_log2[ring]) / 2 - 32)
+          bound_drops++;
       end
       added = hfh_ref_fanout_commit(ring, accept);
+      if (added > 0)
+        queued_sizes[ring][lane][hfh_ref_record_bytes(
+            int'(entry.item.kind), int'(entry.item.length)
+        )]++;
       if (added < 0)
         fail($sformatf(
-             "ring %0d lane %0d: a packet was dropped after part of it was popped", ring, lane));
+             "ring %0d lane %0d: a message was dropped from a packet already partly queued",
+             ring,
+             lane
+             ));
       last_change[ring] = cycle;
     end
     items_sent++;
@@ -497,6 +524,9 @@ module tb_fanout;
     entry.urgent = hfh_ref_flit_urgent();
     entry.made_here = hfh_ref_flit_made_here();
     entry.kind = hfh_ref_flit_kind();
+    if (entry.sop && !entry.made_here)
+      size_releases.push_back('{due: at + SizeLinger, ring: ring, lane: lane,
+                              bytes: hfh_ref_record_bytes(entry.kind, hfh_ref_flit_length())});
     entry.line = hfh_ref_flit_line();
     entry.channel = hfh_ref_flit_channel();
     entry.epoch = hfh_ref_flit_epoch();
@@ -699,9 +729,37 @@ module tb_fanout;
     end
   endfunction
 
+  // whenever queue_next_valid_o is high, queue_next_bytes_o is the size of a queued record
+  function automatic void check_next_bytes();
+    while (size_releases.size() > 0 && size_releases[0].due <= cycle) begin
+      size_release_t release_entry = size_releases.pop_front();
+      if (queued_sizes[release_entry.ring][release_entry.lane].exists(
+              release_entry.bytes
+          ) && queued_sizes[release_entry.ring][release_entry.lane][release_entry.bytes] > 0)
+        queued_sizes[release_entry.ring][release_entry.lane][release_entry.bytes]--;
+    end
+    for (int ring = 0; ring < Rings; ring++)
+    for (int lane = 0; lane < Lanes; lane++) begin
+      int bytes = int'(queue_next_bytes[ring][lane]);
+      if (queue_next_valid[ring][lane] !== 1'b1) continue;
+      // the registered status follows a disable a few cycles late
+      if (!ring_enable[ring] || cycle - enable_changed[ring] <= StatusLag) continue;
+      next_checks_busy++;
+      if (bytes == DeliveryGapBytes) continue;
+      if (!queued_sizes[ring][lane].exists(bytes) || queued_sizes[ring][lane][bytes] == 0)
+        fail($sformatf(
+             "ring %0d lane %0d shows a next record of %0d bytes, and no queued record has that size",
+             ring,
+             lane,
+             bytes
+             ));
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!in_reset) begin
       check_returns();
+      check_next_bytes();
       count_drops();
       check_status();
       fill_lanes();
@@ -740,6 +798,8 @@ module tb_fanout;
 
   task automatic set_enable(input int ring, input bit enable);
     ring_enable[ring] = enable;
+    enable_changed[ring] = cycle;
+    if (!enable) for (int lane = 0; lane < Lanes; lane++) queued_sizes[ring][lane].delete();
     hfh_ref_fanout_enable(ring, int'(enable));
     last_change[ring] = cycle;
   endtask
@@ -772,6 +832,9 @@ module tb_fanout;
       item_ended[ring][1].delete();
       drop_pulses[ring][0] = 0;
       drop_pulses[ring][1] = 0;
+      enable_changed[ring] = 0;
+      queued_sizes[ring][0].delete();
+      queued_sizes[ring][1].delete();
     end
     for (int lane = 0; lane < Lanes; lane++) begin
       schedule[lane].delete();
@@ -781,6 +844,7 @@ module tb_fanout;
     for (int c = 0; c < Channels; c++) pending[c].delete();
     popping = 0;
     expected.delete();
+    size_releases.delete();
     pop_valid = 0;
     pop_ring  = '0;
     pop_lane  = 0;
@@ -920,11 +984,13 @@ module tb_fanout;
     directed_cases();
 
     // pops keep up with the lanes
+    $display("cycle %0d: random traffic", cycle);
     for (int ring = 0; ring < Rings; ring++) pop_percent[ring] = 90;
     generate_on = 1;
     wait_cycles(15000);
 
     // slow readers: queues fill and drop for their rings alone
+    $display("cycle %0d: slow readers", cycle);
     for (int ring = 0; ring < 4; ring++) pop_percent[ring] = 3;
     long_percent = 10;
     wait_cycles(30000);
@@ -932,12 +998,14 @@ module tb_fanout;
     wait_cycles(8000);
 
     // a ring joins and leaves channel masks at an item boundary
+    $display("cycle %0d: new subscriptions", cycle);
     quiet();
     random_subscriptions();
     generate_on = 1;
     wait_cycles(10000);
 
     // disable flushes a ring's queues, and enable restarts its expectations
+    $display("cycle %0d: disable", cycle);
     for (int ring = 0; ring < 3; ring++) pop_percent[ring] = 0;
     wait_cycles(3000);
     quiet();
@@ -960,6 +1028,7 @@ module tb_fanout;
     wait_cycles(10000);
 
     // reset in mid-traffic, then a lane item in the first cycle after it
+    $display("cycle %0d: reset", cycle);
     @(negedge clk);
     rst_n = 0;
     in_reset = 1;
@@ -982,6 +1051,7 @@ module tb_fanout;
     wait_cycles(15000);
 
     // overload again with long items, then everything is read out
+    $display("cycle %0d: overload", cycle);
     for (int ring = 0; ring < UsedRings; ring++) pop_percent[ring] = $urandom_range(30, 2);
     long_percent = 15;
     wait_cycles(30000);
@@ -1004,12 +1074,15 @@ module tb_fanout;
 
     $display("%0d items, %0d flits popped, %0d delivery GAP records, %0d drops", items_sent,
              flits_popped, gaps_seen, drops_model);
-    $display("drops: %0d in packet mode, %0d inside snapshots, %0d larger than the ring",
-             packet_drops, snapshot_drops, oversize_drops);
+    $display(
+        "drops: %0d in packet mode, %0d inside snapshots, %0d larger than the ring, %0d packets whose bound exceeds the record limit",
+        packet_drops, snapshot_drops, oversize_drops, bound_drops);
     $display("%0d status checks, %0d with backlog, %0d with an urgent item", status_checks,
              backlog_seen, urgent_seen);
-    $display("%0d checks of the record after the head", next_checks);
+    $display("%0d checks of the record after the head, %0d in every cycle against the queued sizes",
+             next_checks, next_checks_busy);
     if (gaps_seen == 0 || packet_drops == 0 || snapshot_drops == 0 || oversize_drops == 0 ||
+        bound_drops == 0 ||
         backlog_seen == 0 || urgent_seen == 0 || next_checks == 0)
       fail("a case of the delivery rules was not reached");
     $display("TEST PASSED");

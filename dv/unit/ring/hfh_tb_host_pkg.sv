@@ -111,6 +111,7 @@ package hfh_tb_host_pkg;
     longint delivery_gaps_read[HostRings];
     logic [31:0] host_pointer[HostRings];
     bit keep_found = 1;
+    bit first_step = 1;
     string late_failure = "";
     int fail_data[HostRings];
     int fail_writeback[HostRings];
@@ -172,6 +173,7 @@ package hfh_tb_host_pkg;
       foreach (ring_outstanding[r]) ring_outstanding[r] = 0;
       rsp = '0;
       last_valid = 0;
+      first_step = 1;
       aw_start = -1;
       accepted_ring = -1;
       for (int r = 0; r < HostRings; r++) begin
@@ -231,9 +233,11 @@ package hfh_tb_host_pkg;
     // one clock edge: handshakes seen with the response driven in the cycle now ending
     function automatic void step(input hfh_axi_req_t req, input int cycle,
                                  input bit [31:0] random_word, output hfh_axi_rsp_t next);
-      // reported at the end, so that the checks after it still run
-      if (req.b_ready !== 1'b1 && late_failure == "")
+      // b_ready must be high from the first cycle after rst_ni rises, and the first step samples
+      // the cycle in which it rose
+      if (!first_step && req.b_ready !== 1'b1 && late_failure == "")
         late_failure = $sformatf("b_ready was %b at cycle %0d, out of reset", req.b_ready, cycle);
+      first_step = 0;
       check_stable(req);
 
       accepted_ring = -1;

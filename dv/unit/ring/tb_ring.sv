@@ -18,6 +18,12 @@ module tb_ring;
   localparam int PointerWindow = 4;
   // the specification gives no bound here, so only a wait of more than one write latency fails
   localparam int IssueSlack = 64;
+  localparam int PositionSlack = 3;
+  localparam int Never = 32'h3fff_ffff;
+  localparam int RuleNone = 0;
+  localparam int RuleUrgent = 1;
+  localparam int RuleThreshold = 2;
+  localparam int RuleTimer = 3;
   localparam logic [63:0] RingSpace = 64'h0000_0040_0000_0000;
   localparam logic [63:0] WritebackSpace = 64'h0000_0080_0000_1000;
 
@@ -187,18 +193,23 @@ module tb_ring;
   int rp_cycle[Rings][$];
   logic [31:0] rp_value[Rings][$];
   int wb_checked[Rings];
-  longint unsigned wb_abs[Rings];
   int found_checked[Rings];
   int records_indexed[Rings];
   logic [31:0] rp_base[Rings];
-  longint unsigned boundary_abs[Rings][$];
-  int boundary_cycle[Rings][$];
-  bit boundary_urgent[Rings][$];
-  int boundary_ack[Rings][$];
-  int boundary_index[Rings][$];
+  longint unsigned bound_abs[Rings][$];
+  int bound_cycle[Rings][$];
+  int bound_rule[Rings][$];
+  int bound_ack[Rings][$];
+  int bound_record[Rings][$];
+  int published_index[Rings];
+  int last_issue[Rings];
+  int due_early[Rings];
+  int due_late[Rings];
   int empty_publishes = 0;
   int merged_publishes = 0;
   int worst_issue = 0;
+  int overlapped_writebacks = 0;
+  int held_writebacks = 0;
   int consume_at[Rings];
   int pointer_at[Rings];
   int record_pulses[Rings];
@@ -209,6 +220,7 @@ module tb_ring;
   // interrupt model
   logic [1:0] error_status_seen[Rings];
   bit irq_before[Rings];
+  bit status_before[Rings];
   bit irq_status[Rings];
   bit irq_known[Rings];
   int irq_event[Rings];
@@ -603,9 +615,17 @@ module tb_ring;
     for (int ring = 0; ring < Rings; ring++) begin
       bit expected;
       bit halted = stopped[ring] || host.error_cycle[ring] >= 0;
+      // a writeback answered just before the error may still set the status
+      if (host.writeback_ack[ring] >= 0 &&
+          host.writeback_ack[ring] >= host.error_cycle[ring] - IrqLag &&
+          cycle - host.writeback_ack[ring] <= IrqLag)
+        halted = 0;
       if (halted && irq[ring] && !irq_before[ring])
         fail($sformatf("stopped ring %0d raised its irq", ring));
       irq_before[ring] = irq[ring];
+      if (halted && irq_status_port[ring] && !status_before[ring])
+        fail($sformatf("stopped ring %0d set IRQ_STATUS.PUBLISH", ring));
+      status_before[ring] = irq_status_port[ring];
       if (host.writeback_ack[ring] == cycle) begin
         irq_status[ring] = 1;
         irq_known[ring]  = 1;
@@ -654,11 +674,6 @@ module tb_ring;
     end
   endfunction
 
-  // ticks fall on multiples of the period
-  function automatic int ticks_between(input int from, input int to);
-    return to / TickPeriod - from / TickPeriod;
-  endfunction
-
   // 0 no, 1 for some read pointer the ring may have used, 2 for all of them
   function automatic int threshold_due(input int ring, input longint unsigned end_abs,
                                        input int at);
@@ -684,45 +699,107 @@ module tb_ring;
     return (quiesce_cycle >= 0 && quiesce_cycle <= to) || (quiesce_end >= 0 && quiesce_end >= from);
   endfunction
 
-  // each writeback follows one of the three publish rules and is not late
+  // the write position may stand at a boundary from the pulse of its record, or of the record
+  // before a wrap marker, until the pulse of the next record; index -1 is offset 0 at the enable
+  function automatic int reached_at(input int ring, input int index);
+    for (int i = index; i >= 0; i--) if (bound_cycle[ring][i] >= 0) return bound_cycle[ring][i];
+    return enabled_cycle[ring];
+  endfunction
+
+  function automatic int left_at(input int ring, input int index);
+    int next_record = 0;
+    for (int i = index; i >= 0; i--)
+    if (bound_record[ring][i] >= 0) begin
+      next_record = bound_record[ring][i] + 1;
+      break;
+    end
+    return next_record < rec_cycle[ring].size() ? rec_cycle[ring][next_record] : Never;
+  endfunction
+
+  function automatic bit stands_at(input int ring, input int index, input int at);
+    return at >= reached_at(ring, index) - PositionSlack &&
+        at <= left_at(ring, index) + PositionSlack;
+  endfunction
+
+  function automatic int first_record_after(input int ring, input int at);
+    foreach (rec_cycle[ring][i]) if (rec_cycle[ring][i] > at) return rec_cycle[ring][i];
+    return Never;
+  endfunction
+
+  // a timer of n ticks expires at the n-th tick after its start
+  function automatic int timer_expiry(input int start, input int ticks);
+    return (start / TickPeriod + ticks) * TickPeriod;
+  endfunction
+
+  function automatic void dump_publish(input int ring, input int previous, input int target);
+    $display("ring %0d: previous target %0d issued at %0d, due from %0d to %0d, timer %0d", ring,
+             previous, last_issue[ring], due_early[ring], due_late[ring],
+             ring_cfg[ring].publish_timer);
+    for (
+        int i = (previous > 3 ? previous - 3 : 0);
+        i < bound_abs[ring].size() && i <= target + 3;
+        i++
+    )
+    $display(
+        "  boundary %0d: end %0d (offset %0d), cycle %0d, record %0d, rule %0d, last response %0d",
+        i,
+        bound_abs[ring][i],
+        bound_abs[ring][i] % longint'(ring_size(
+            ring
+        )),
+        bound_cycle[ring][i],
+        bound_record[ring][i],
+        bound_rule[ring][i],
+        bound_ack[ring][i]
+    );
+  endfunction
+
+  // each writeback follows a publish rule, takes its target when it should and is not late
   function automatic void check_publishes(input int ring);
     int size = ring_size(ring);
     int timer = int'(ring_cfg[ring].publish_timer);
 
-    // records and markers in ring order, each record with the cycle of its pulse
+    // records and markers in ring order, each record with its pulse and the rule it fires
     while (found_checked[ring] < host.found[ring].size()) begin
       found_t entry = host.found[ring][found_checked[ring]];
-      boundary_abs[ring].push_back(entry.end_abs);
-      boundary_ack[ring].push_back(host.last_ack(ring, entry.start, entry.bytes));
+      int rule = RuleNone;
+      bound_abs[ring].push_back(entry.end_abs);
+      bound_ack[ring].push_back(host.last_ack(ring, entry.start, entry.bytes));
       if (entry.marker) begin
         markers_seen++;
-        boundary_cycle[ring].push_back(-1);
-        boundary_urgent[ring].push_back(0);
+        bound_cycle[ring].push_back(-1);
+        bound_record[ring].push_back(-1);
       end else begin
+        int at;
         if (records_indexed[ring] >= rec_cycle[ring].size())
           fail($sformatf(
                "ring %0d record %0d read without a record pulse", ring, records_indexed[ring]));
+        at = rec_cycle[ring][records_indexed[ring]];
         if (entry.end_abs % longint'(size) == 0) exact_ends++;
-        boundary_cycle[ring].push_back(rec_cycle[ring][records_indexed[ring]]);
-        boundary_urgent[ring].push_back(entry.urgent);
-        boundary_index[ring].push_back(records_indexed[ring]);
+        if (entry.urgent) rule = RuleUrgent;
+        else if (threshold_due(ring, entry.end_abs, at) > 0) rule = RuleThreshold;
+        bound_cycle[ring].push_back(at);
+        bound_record[ring].push_back(records_indexed[ring]);
         records_indexed[ring]++;
       end
-      if (entry.marker) boundary_index[ring].push_back(-1);
+      bound_rule[ring].push_back(rule);
       found_checked[ring]++;
     end
 
     while (wb_checked[ring] < host.writebacks_seen[ring]) begin
       writeback_t wb = host.writebacks[ring][wb_checked[ring]];
-      longint unsigned previous = wb_abs[ring];
-      longint unsigned target = previous;
-      int target_index = -1;
-      int first_cycle = -1;
-      int reached = -1;
-      int left = -1;
+      int previous = published_index[ring];
+      int issue = last_issue[ring];
+      int target = -2;
+      int event_cycle[$];
+      int event_rule[$];
       bit justified = 0;
+      bit direct = 0;
+      int rule_seen = RuleNone;
+      int early = Never;
+      int late = -1;
+      int taken = -1;
       int acked = 0;
-      int started = -1;
       longint expected_value;
 
       expected_value = hfh_ref_ring_writeback(ring, wb.pointer);
@@ -735,94 +812,97 @@ module tb_ring;
              expected_value[63:32]
              ));
 
-      for (int i = 0; i < boundary_abs[ring].size(); i++)
-      if (boundary_abs[ring][i] % longint'(size) == longint'(wb.pointer)) begin
-        target_index = i;
-        target = boundary_abs[ring][i];
+      for (int i = previous + 1; i < bound_abs[ring].size(); i++)
+      if (bound_abs[ring][i] % longint'(size) == longint'(wb.pointer)) begin
+        target = i;
         break;
       end
-      if (target_index < 0 && longint'(wb.pointer) != previous % longint'(size))
-        fail($sformatf("ring %0d writeback pointer %0d is not a record boundary", ring, wb.pointer
-             ));
-      if (target_index < 0) empty_publishes++;
-
-      // the last response among the bursts below the pointer
-      for (int i = 0; i <= target_index; i++) begin
-        if (boundary_ack[ring][i] > acked) acked = boundary_ack[ring][i];
-        if (boundary_cycle[ring][i] < 0) continue;
-        if (first_cycle < 0) first_cycle = boundary_cycle[ring][i];
-        reached = boundary_cycle[ring][i];
+      if (target < -1) begin
+        longint unsigned previous_abs = previous >= 0 ? bound_abs[ring][previous] : 0;
+        if (longint'(wb.pointer) != previous_abs % longint'(size))
+          fail($sformatf("ring %0d writeback pointer %0d is not a record boundary", ring, wb.pointer
+               ));
+        target = previous;
+        empty_publishes++;
       end
 
-      // an urgent record, or one after which free space fell below the threshold
-      if (target_index >= 0 && boundary_cycle[ring][target_index] >= 0) begin
-        int at = boundary_cycle[ring][target_index];
-        if (at < wb.aw_cycle && boundary_urgent[ring][target_index]) begin
-          justified = 1;
-          started   = at;
-          urgent_publishes++;
-        end else if (at < wb.aw_cycle && threshold_due(ring, target, at) > 0) begin
-          justified = 1;
-          started   = at;
-          threshold_publishes++;
-        end
+      // urgent and free-space rules fire at the records since the previous target
+      for (int i = previous + 1; i <= target; i++)
+      if (bound_rule[ring][i] != RuleNone) begin
+        event_cycle.push_back(bound_cycle[ring][i]);
+        event_rule.push_back(bound_rule[ring][i]);
       end
 
-      // the timer, expired at a tick when the write pointer stood at the target
-      if (!justified && timer != 0 && first_cycle >= 0) begin
-        int next_record = -1;
-        for (int i = target_index; i >= 0; i--)
-        if (boundary_index[ring][i] >= 0) begin
-          next_record = boundary_index[ring][i] + 1;
-          break;
-        end
-        if (next_record >= 0 && next_record < rec_cycle[ring].size())
-          left = rec_cycle[ring][next_record];
-        for (
-            int at = ((reached - 2 + TickPeriod - 1) / TickPeriod) * TickPeriod;
-            at < wb.aw_cycle;
-            at += TickPeriod
-        ) begin
-          if (left >= 0 && left < at - 2) break;
-          if (ticks_between(first_cycle, at) + 1 < timer) continue;
-          if (!justified) timer_publishes++;
-          justified = 1;
-          started   = at;
-        end
-      end
-      // a rule that fired while the previous publish waited is carried by this one, whose target
-      // is the write pointer when the previous one was issued; the pointer at that moment is not
-      // recorded here, so any urgent or threshold record since the previous target justifies it (the timer
-      // rule is not carried over)
-      if (!justified && target_index >= 0)
-        for (int i = 0; i < target_index; i++) begin
-          int at = boundary_cycle[ring][i];
-          if (boundary_abs[ring][i] <= previous || at < 0 || at >= wb.aw_cycle) continue;
-          if (boundary_urgent[ring][i] || threshold_due(ring, boundary_abs[ring][i], at) > 0) begin
-            justified = 1;
-            started   = at;
-            merged_publishes++;
-            break;
+      // the timer starts at the first record after the previous publish started
+      if (timer != 0)
+        for (int pick = 0; pick < 2; pick++) begin
+          int start = first_record_after(ring, pick == 0 ? due_early[ring] : due_late[ring]);
+          if (start == Never) continue;
+          for (int shift = -PositionSlack; shift <= PositionSlack; shift += PositionSlack) begin
+            int expiry = timer_expiry(start + shift, timer);
+            bit known = 0;
+            foreach (event_cycle[e])
+            if (event_rule[e] == RuleTimer && event_cycle[e] == expiry) known = 1;
+            if (known) continue;
+            event_cycle.push_back(expiry);
+            event_rule.push_back(RuleTimer);
           end
         end
-      if (!justified && target_index >= 0)
+
+      // a rule that fires while the previous publish waits takes its target at that issue
+      foreach (event_cycle[e]) begin
+        int at = event_cycle[e];
+        if (at > wb.start_cycle) continue;
+        if (at >= issue - PositionSlack && stands_at(ring, target, at)) begin
+          justified = 1;
+          if (!direct) rule_seen = event_rule[e];
+          direct = 1;
+          if (at < early) early = at;
+          if (at > late) late = at;
+          if (at > taken) taken = at;
+        end else if (at > due_early[ring] && at <= issue + PositionSlack && stands_at(
+                ring, target, issue
+            )) begin
+          justified = 1;
+          if (at < early) early = at;
+          if (issue > late) late = issue;
+          if (issue > taken) taken = issue;
+        end
+      end
+      if (!justified) begin
+        dump_publish(ring, previous, target);
+        foreach (event_cycle[e]) $display("  rule %0d at cycle %0d", event_rule[e], event_cycle[e]);
         fail($sformatf(
-             "ring %0d writeback %0d at cycle %0d (pointer %0d) follows no publish rule",
+             "ring %0d writeback %0d started at cycle %0d (pointer %0d) follows no publish rule",
              ring,
              wb_checked[ring],
-             wb.aw_cycle,
+             wb.start_cycle,
              wb.pointer
              ));
+      end
+      if (!direct) merged_publishes++;
+      else if (rule_seen == RuleUrgent) urgent_publishes++;
+      else if (rule_seen == RuleThreshold) threshold_publishes++;
+      else timer_publishes++;
 
-      // once started and covered by responses, the writeback goes out at once
-      if (started > acked) acked = started;
-      if (target_index >= 0 && wb.start_cycle - acked > worst_issue)
-        worst_issue = wb.start_cycle - acked;
-      if (check_publish_latency && target_index >= 0 &&
-          wb.start_cycle > acked + host.latency + IssueSlack &&
+      // once it has its target and the responses below it, the writeback goes out
+      acked = taken;
+      for (int i = previous + 1; i <= target; i++)
+      if (bound_ack[ring][i] > acked) acked = bound_ack[ring][i];
+      if (wb.start_cycle - acked > worst_issue) worst_issue = wb.start_cycle - acked;
+      if (check_publish_latency && wb.start_cycle > acked + host.latency + IssueSlack &&
           !quiesced_between(
               acked, wb.start_cycle
-          ))
+          )) begin
+        dump_publish(ring, previous, target);
+        if (wb_checked[ring] > 0)
+          $display(
+              "  previous writeback: AW valid %0d, AW %0d, response %0d",
+              host.writebacks[ring][wb_checked[ring]-1].start_cycle,
+              host.writebacks[ring][wb_checked[ring]-1].aw_cycle,
+              host.writebacks[ring][wb_checked[ring]-1].b_cycle
+          );
+        foreach (event_cycle[e]) $display("  rule %0d at cycle %0d", event_rule[e], event_cycle[e]);
         fail($sformatf(
              "ring %0d writeback of pointer %0d issued at cycle %0d, due at cycle %0d",
              ring,
@@ -830,15 +910,18 @@ module tb_ring;
              wb.start_cycle,
              acked
              ));
-
-      for (int i = 0; i <= target_index; i++) begin
-        void'(boundary_abs[ring].pop_front());
-        void'(boundary_cycle[ring].pop_front());
-        void'(boundary_urgent[ring].pop_front());
-        void'(boundary_ack[ring].pop_front());
-        void'(boundary_index[ring].pop_front());
       end
-      wb_abs[ring] = target;
+
+      if (wb_checked[ring] > 0) begin
+        writeback_t earlier = host.writebacks[ring][wb_checked[ring]-1];
+        if (wb.start_cycle < earlier.b_cycle) overlapped_writebacks++;
+        else if (acked < earlier.b_cycle) held_writebacks++;
+      end
+
+      published_index[ring] = target;
+      last_issue[ring] = wb.start_cycle;
+      due_early[ring] = early;
+      due_late[ring] = late;
       wb_checked[ring]++;
     end
   endfunction
@@ -853,15 +936,18 @@ module tb_ring;
     rp_cycle[ring].delete();
     rp_value[ring].delete();
     wb_checked[ring] = 0;
-    wb_abs[ring] = 0;
     found_checked[ring] = 0;
     records_indexed[ring] = 0;
     rp_base[ring] = 0;
-    boundary_abs[ring].delete();
-    boundary_cycle[ring].delete();
-    boundary_urgent[ring].delete();
-    boundary_ack[ring].delete();
-    boundary_index[ring].delete();
+    bound_abs[ring].delete();
+    bound_cycle[ring].delete();
+    bound_rule[ring].delete();
+    bound_ack[ring].delete();
+    bound_record[ring].delete();
+    published_index[ring] = -1;
+    last_issue[ring] = cycle;
+    due_early[ring] = cycle;
+    due_late[ring] = cycle;
     consume_at[ring] = -1;
     pointer_at[ring] = -1;
     record_pulses[ring] = 0;
@@ -871,6 +957,7 @@ module tb_ring;
     irq_status[ring] = 0;
     irq_event[ring] = cycle;
     irq_before[ring] = 0;
+    status_before[ring] = 0;
     error_status_seen[ring] = 0;
     stopped[ring] = 0;
     enabled[ring] = 1;
@@ -1419,6 +1506,8 @@ module tb_ring;
         "publishes: %0d urgent, %0d threshold, %0d timer, %0d merged, %0d without new records",
         urgent_publishes, threshold_publishes, timer_publishes, merged_publishes, empty_publishes);
     $display("longest wait of a writeback after its rule and responses: %0d cycles", worst_issue);
+    $display("writebacks issued before the previous one's response %0d, due but held until it %0d",
+             overlapped_writebacks, held_writebacks);
     $display("%0d irq clears met a publish response, %0d write errors, %0d disables with writes",
              clears_raced, errors_seen, disables_with_writes);
     $display("%0d resets in traffic, %0d first-cycle accesses", resets_in_traffic,
