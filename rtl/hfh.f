@@ -49,4 +49,9 @@ rtl/hfh_seq_arb.sv
 rtl/hfh_seq_route.sv
 rtl/hfh_seq_core.sv
 rtl/hfh_seq.sv
+rtl/hfh_recov_pkg.sv
+rtl/hfh_recov_rx.sv
+rtl/hfh_recov_route.sv
+rtl/hfh_recov_ctx.sv
+rtl/hfh_recov.sv
 rtl/hfh.sv

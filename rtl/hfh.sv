@@ -10,10 +10,7 @@ module hfh #(
     input  logic               [63:0] time_i,
     input  hfh_pkg::hfh_axis_t        mac_axis_i       [4],
     output logic                      mac_tready_o     [4],
-    // the recovery stream is discarded until hfh_recov exists
-    /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_pkg::hfh_axis_t        recovery_axis_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // the synchronized reset drives it, and the assertions sample that reset in disable iff
     /* verilator lint_off SYNCASYNCNET */
     output logic                      recovery_tready_o,
@@ -63,91 +60,116 @@ module hfh #(
 
   // settings and commands from hfh_regs
   logic                               tick;
-  logic                               port_enable       [    NumPorts];
-  logic                               group_cmd_valid   [    NumPorts];
-  hfh_group_cmd_t                     group_cmd         [    NumPorts];
-  logic                               group_cmd_ready   [    NumPorts];
-  logic                               group_rsp_valid   [    NumPorts];
-  hfh_group_rsp_t                     group_rsp         [    NumPorts];
-  hfh_profile_t                       profile           [ NumProfiles];
-  logic                [ProfileW-1:0] channel_profile   [ NumChannels];
-  hfh_channel_cfg_t                   channel_cfg       [ NumChannels];
-  // the lane of a channel is needed by hfh_recov, and here only to route commits
-  logic                               channel_lane      [ NumChannels];
-  hfh_subscription_t                  subscription      [ NumChannels];
+  logic                               port_enable          [    NumPorts];
+  logic                               group_cmd_valid      [    NumPorts];
+  hfh_group_cmd_t                     group_cmd            [    NumPorts];
+  logic                               group_cmd_ready      [    NumPorts];
+  logic                               group_rsp_valid      [    NumPorts];
+  hfh_group_rsp_t                     group_rsp            [    NumPorts];
+  hfh_profile_t                       profile              [ NumProfiles];
+  logic                [ProfileW-1:0] channel_profile      [ NumChannels];
+  hfh_channel_cfg_t                   channel_cfg          [ NumChannels];
+  logic                               channel_lane         [ NumChannels];
+  hfh_subscription_t                  subscription         [ NumChannels];
   logic                               commit_valid;
   logic                [ChannelW-1:0] commit_channel;
-  hfh_ring_cfg_t                      ring_cfg          [       Rings];
+  hfh_ring_cfg_t                      ring_cfg             [       Rings];
   logic                [        15:0] quantum;
   logic                [        15:0] urgent_rate;
-  logic                [        31:0] read_pointer      [       Rings];
+  logic                [        31:0] read_pointer         [       Rings];
   logic                               quiesce;
-  logic                               irq_clear         [       Rings];
+  logic                               irq_clear            [       Rings];
 
   // status and statistics to hfh_regs
-  logic                               commit_done       [    NumLanes];
-  logic                               frame_busy        [      Frames];
-  hfh_channel_status_t                channel_status    [    NumLanes] [ NumChannels];
+  logic                               commit_done          [    NumLanes];
+  logic                               frame_busy           [      Frames];
+  hfh_channel_status_t                channel_status       [    NumLanes] [ NumChannels];
   logic                [     CellW:0] committed_cells;
-  logic                [     CellW:0] channel_cells     [ NumChannels];
-  logic                               rx_drop_valid     [    NumPorts];
-  hfh_drop_e                          rx_drop_reason    [    NumPorts];
-  logic                               frame_accepted    [    NumPorts];
-  logic                               frame_drop_valid  [      Frames];
-  hfh_drop_e                          frame_drop_reason [      Frames];
-  logic                               seq_stat_valid    [SeqStatPorts] [    NumLanes];
-  hfh_seq_stat_t                      seq_stat          [SeqStatPorts] [    NumLanes];
-  logic                               lane_stat_valid   [    NumLanes] [SeqStatPorts];
-  hfh_seq_stat_t                      lane_stat         [    NumLanes] [SeqStatPorts];
+  logic                [     CellW:0] channel_cells        [ NumChannels];
+  logic                               rx_drop_valid        [    NumPorts];
+  hfh_drop_e                          rx_drop_reason       [    NumPorts];
+  logic                               frame_accepted       [    NumPorts];
+  logic                               frame_drop_valid     [      Frames];
+  hfh_drop_e                          frame_drop_reason    [      Frames];
+  logic                               seq_stat_valid       [SeqStatPorts] [    NumLanes];
+  hfh_seq_stat_t                      seq_stat             [SeqStatPorts] [    NumLanes];
+  logic                               lane_stat_valid      [    NumLanes] [SeqStatPorts];
+  hfh_seq_stat_t                      lane_stat            [    NumLanes] [SeqStatPorts];
   hfh_recov_stat_t                    recov_stat;
 
+  // recovery
+  logic                               recov_tready;
+  logic                               recov_frame_valid;
+  hfh_payload_beat_t                  recov_frame;
+  logic                               recov_desc_valid;
+  hfh_message_t                       recov_desc;
+  logic                               recov_desc_ready;
+  logic                               recov_beat_valid;
+  hfh_beat_t                          recov_beat;
+  logic                               recov_beat_ready;
+  logic                               lane_recov_desc_valid[    NumLanes];
+  hfh_message_t                       lane_recov_desc      [    NumLanes];
+  logic                               lane_recov_desc_ready[    NumLanes];
+  logic                               lane_recov_beat_valid[    NumLanes];
+  hfh_beat_t                          lane_recov_beat      [    NumLanes];
+  logic                               lane_recov_beat_ready[    NumLanes];
+  logic                               recov_event_valid    [    NumLanes];
+  hfh_recov_event_t                   recov_event          [    NumLanes];
+  logic                               recov_cmd_valid      [    NumLanes];
+  hfh_recov_cmd_t                     recov_cmd            [    NumLanes];
+  logic                               recov_cmd_ready      [    NumLanes];
+  logic                               request_valid;
+  hfh_flit_t                          request_flit;
+  logic                               request_ready;
+
   // ingress to the lanes
-  hfh_payload_beat_t                  payload           [    NumPorts];
-  logic                               payload_valid     [    NumPorts];
-  logic                               port_desc_valid   [    NumLanes] [           2];
-  hfh_message_t                       port_desc         [    NumLanes] [           2];
-  logic                               port_desc_ready   [    NumLanes] [           2];
-  logic                               port_beat_valid   [    NumLanes] [           2];
-  hfh_beat_t                          port_beat         [    NumLanes] [           2];
-  logic                               port_beat_ready   [    NumLanes] [           2];
+  hfh_payload_beat_t                  payload              [    NumPorts];
+  logic                               payload_valid        [    NumPorts];
+  logic                               port_desc_valid      [    NumLanes] [           2];
+  hfh_message_t                       port_desc            [    NumLanes] [           2];
+  logic                               port_desc_ready      [    NumLanes] [           2];
+  logic                               port_beat_valid      [    NumLanes] [           2];
+  hfh_beat_t                          port_beat            [    NumLanes] [           2];
+  logic                               port_beat_ready      [    NumLanes] [           2];
 
   // lanes to delivery
-  logic                               lane_valid        [    NumLanes];
-  hfh_flit_t                          lane_flit         [    NumLanes];
+  logic                               lane_valid           [    NumLanes];
+  hfh_flit_t                          lane_flit            [    NumLanes];
 
   // lanes, gap units and the buffer
-  logic                               cell_write_valid  [    NumLanes];
-  hfh_cell_write_t                    cell_write        [    NumLanes];
-  logic                [   CellW-1:0] cell_write_cell   [    NumLanes];
-  logic                               link_write_valid  [    NumLanes];
-  hfh_link_write_t                    link_write        [    NumLanes];
-  logic                               cell_read_valid   [    NumLanes];
-  logic                [   CellW-1:0] cell_read_cell    [    NumLanes];
-  logic                               cell_read_ready   [    NumLanes];
-  logic                [   CellW-1:0] cell_link         [    NumLanes];
-  logic                               cell_data_valid   [    NumLanes];
-  hfh_cell_t                          cell_data         [    NumLanes];
-  logic                               cell_free_valid   [    NumLanes];
-  hfh_cell_free_t                     cell_free         [    NumLanes];
-  logic                               quota_valid       [    NumLanes];
-  hfh_quota_req_t                     quota             [    NumLanes];
-  logic                               quota_grant       [    NumLanes];
+  logic                               cell_write_valid     [    NumLanes];
+  hfh_cell_write_t                    cell_write           [    NumLanes];
+  logic                [   CellW-1:0] cell_write_cell      [    NumLanes];
+  logic                               link_write_valid     [    NumLanes];
+  hfh_link_write_t                    link_write           [    NumLanes];
+  logic                               cell_read_valid      [    NumLanes];
+  logic                [   CellW-1:0] cell_read_cell       [    NumLanes];
+  logic                               cell_read_ready      [    NumLanes];
+  logic                [   CellW-1:0] cell_link            [    NumLanes];
+  logic                               cell_data_valid      [    NumLanes];
+  hfh_cell_t                          cell_data            [    NumLanes];
+  logic                               cell_free_valid      [    NumLanes];
+  hfh_cell_free_t                     cell_free            [    NumLanes];
+  logic                               quota_valid          [    NumLanes];
+  hfh_quota_req_t                     quota                [    NumLanes];
+  logic                               quota_grant          [    NumLanes];
 
   // delivery outputs
-  logic                               irq               [       Rings];
-  logic                               irq_status        [       Rings];
-  logic                               space_ok          [       Rings];
-  logic                               data_space_ok     [    NumRings];
-  logic                               ring_backlog      [    NumRings];
+  logic                               irq                  [       Rings];
+  logic                               irq_status           [       Rings];
+  logic                               space_ok             [       Rings];
+  logic                               data_space_ok        [    NumRings];
+  logic                               data_ring_record     [    NumRings];
+  logic                               ring_backlog         [    NumRings];
   logic                               idle;
-  logic                               ring_active       [       Rings];
-  logic                [        31:0] write_pointer     [       Rings];
-  logic                [        31:0] published_pointer [       Rings];
-  logic                               ring_publish      [       Rings];
-  logic                               ring_record       [       Rings];
+  logic                               ring_active          [       Rings];
+  logic                [        31:0] write_pointer        [       Rings];
+  logic                [        31:0] published_pointer    [       Rings];
+  logic                               ring_publish         [       Rings];
+  logic                               ring_record          [       Rings];
   logic                [        16:0] ring_record_bytes;
-  logic                [         1:0] ring_error        [       Rings];
-  logic                               ring_drop_valid   [    NumRings] [    NumLanes];
+  logic                [         1:0] ring_error           [       Rings];
+  logic                               ring_drop_valid      [    NumRings] [    NumLanes];
 
   // ingress, one parser and one framer per MAC port
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
@@ -197,37 +219,84 @@ module hfh #(
     );
   end
 
-  // Frame 4 and hfh_recov are not built. The recovery stream is accepted and dropped, and
-  // everything that would come from them is tied idle.
-  assign recovery_tready_o = rst_n;
-  assign frame_busy[NumPorts] = 1'b0;
-  assign frame_drop_valid[NumPorts] = 1'b0;
-  assign frame_drop_reason[NumPorts] = DROP_FRAME_SPLIT;
-  assign recov_stat = '0;
+  // recovery responses, checked by hfh_recov and split by frame 4
+  hfh_recov #(
+      .CFG(CFG)
+  ) u_recov (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .tick_i               (tick),
+      .time_i               (time_i),
+      .recovery_axis_i      (recovery_axis_i),
+      .recovery_tready_o    (recov_tready),
+      .frame_valid_o        (recov_frame_valid),
+      .frame_o              (recov_frame),
+      .frame_desc_valid_i   (recov_desc_valid),
+      .frame_desc_i         (recov_desc),
+      .frame_desc_ready_o   (recov_desc_ready),
+      .frame_beat_valid_i   (recov_beat_valid),
+      .frame_beat_i         (recov_beat),
+      .frame_beat_ready_o   (recov_beat_ready),
+      .lane_desc_valid_o    (lane_recov_desc_valid),
+      .lane_desc_o          (lane_recov_desc),
+      .lane_desc_ready_i    (lane_recov_desc_ready),
+      .lane_beat_valid_o    (lane_recov_beat_valid),
+      .lane_beat_o          (lane_recov_beat),
+      .lane_beat_ready_i    (lane_recov_beat_ready),
+      .seq_event_valid_i    (recov_event_valid),
+      .seq_event_i          (recov_event),
+      .seq_cmd_valid_o      (recov_cmd_valid),
+      .seq_cmd_o            (recov_cmd),
+      .seq_cmd_ready_i      (recov_cmd_ready),
+      .request_valid_o      (request_valid),
+      .request_flit_o       (request_flit),
+      .request_ready_i      (request_ready),
+      .request_space_ok_i   (space_ok[NumRings]),
+      .channel_cfg_i        (channel_cfg),
+      .channel_lane_i       (channel_lane),
+      .request_ring_enable_i(ring_cfg[NumRings].enable),
+      .stat_o               (recov_stat)
+  );
+
+  assign recovery_tready_o = recov_tready && rst_n;
+
+  hfh_frame #(
+      .CFG     (CFG),
+      .PORT    (NumPorts),
+      .RECOVERY(1'b1)
+  ) u_recov_frame (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .in_valid_i       (recov_frame_valid),
+      .in_i             (recov_frame),
+      .profile_i        (profile),
+      .channel_profile_i(channel_profile),
+      .cycle_i          (cycle_q),
+      .desc_valid_o     (recov_desc_valid),
+      .desc_o           (recov_desc),
+      .desc_ready_i     (recov_desc_ready),
+      .beat_valid_o     (recov_beat_valid),
+      .beat_o           (recov_beat),
+      .beat_ready_i     (recov_beat_ready),
+      .drop_valid_o     (frame_drop_valid[NumPorts]),
+      .drop_reason_o    (frame_drop_reason[NumPorts]),
+      .busy_o           (frame_busy[NumPorts])
+  );
 
   // sequencing, one lane per port pair
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
-    logic             lane_commit;
-    logic             hold_valid;
-    hfh_hold_t        hold;
-    logic             gap_cmd_valid;
-    hfh_gap_cmd_t     gap_cmd;
-    logic             gap_cmd_ready;
-    logic             gap_event_valid;
-    hfh_gap_event_t   gap_event;
-    logic             gap_event_ready;
-    logic             drain_valid;
-    hfh_flit_t        drain_flit;
-    logic             drain_ready;
-
-    // recovery side of the lane, idle until hfh_recov exists
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic             recovery_desc_ready;
-    logic             recovery_beat_ready;
-    logic             recov_event_valid;
-    hfh_recov_event_t recov_event;
-    logic             recov_cmd_ready;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic           lane_commit;
+    logic           hold_valid;
+    hfh_hold_t      hold;
+    logic           gap_cmd_valid;
+    hfh_gap_cmd_t   gap_cmd;
+    logic           gap_cmd_ready;
+    logic           gap_event_valid;
+    hfh_gap_event_t gap_event;
+    logic           gap_event_ready;
+    logic           drain_valid;
+    hfh_flit_t      drain_flit;
+    logic           drain_ready;
 
     assign lane_commit = commit_valid && (channel_lane[commit_channel[ChannelIndexW-1:0]] == 1'(l));
 
@@ -245,12 +314,12 @@ module hfh #(
         .port_beat_valid_i    (port_beat_valid[l]),
         .port_beat_i          (port_beat[l]),
         .port_beat_ready_o    (port_beat_ready[l]),
-        .recovery_desc_valid_i(1'b0),
-        .recovery_desc_i      ('0),
-        .recovery_desc_ready_o(recovery_desc_ready),
-        .recovery_beat_valid_i(1'b0),
-        .recovery_beat_i      ('0),
-        .recovery_beat_ready_o(recovery_beat_ready),
+        .recovery_desc_valid_i(lane_recov_desc_valid[l]),
+        .recovery_desc_i      (lane_recov_desc[l]),
+        .recovery_desc_ready_o(lane_recov_desc_ready[l]),
+        .recovery_beat_valid_i(lane_recov_beat_valid[l]),
+        .recovery_beat_i      (lane_recov_beat[l]),
+        .recovery_beat_ready_o(lane_recov_beat_ready[l]),
         .lane_valid_o         (lane_valid[l]),
         .lane_flit_o          (lane_flit[l]),
         .profile_i            (profile),
@@ -273,11 +342,11 @@ module hfh #(
         .quota_valid_o        (quota_valid[l]),
         .quota_o              (quota[l]),
         .quota_grant_i        (quota_grant[l]),
-        .recov_event_valid_o  (recov_event_valid),
-        .recov_event_o        (recov_event),
-        .recov_cmd_valid_i    (1'b0),
-        .recov_cmd_i          ('0),
-        .recov_cmd_ready_o    (recov_cmd_ready),
+        .recov_event_valid_o  (recov_event_valid[l]),
+        .recov_event_o        (recov_event[l]),
+        .recov_cmd_valid_i    (recov_cmd_valid[l]),
+        .recov_cmd_i          (recov_cmd[l]),
+        .recov_cmd_ready_o    (recov_cmd_ready[l]),
         .stat_valid_o         (lane_stat_valid[l]),
         .stat_o               (lane_stat[l])
     );
@@ -304,6 +373,7 @@ module hfh #(
         .subscription_i    (subscription),
         .ring_backlog_i    (ring_backlog),
         .space_ok_i        (data_space_ok),
+        .ring_record_i     (data_ring_record),
         .cell_write_valid_o(cell_write_valid[l]),
         .cell_write_o      (cell_write[l]),
         .cell_write_cell_i (cell_write_cell[l]),
@@ -357,12 +427,8 @@ module hfh #(
       .channel_cells_o   (channel_cells)
   );
 
-  // delivery, with the request ring idle until hfh_recov exists
+  // delivery, with request records of hfh_recov on the request ring
   axi_req_t m_axi;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic request_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   hfh_delivery #(
       .CFG      (CFG),
@@ -375,8 +441,8 @@ module hfh #(
       .time_i             (time_i),
       .lane_valid_i       (lane_valid),
       .lane_flit_i        (lane_flit),
-      .request_valid_i    (1'b0),
-      .request_flit_i     ('0),
+      .request_valid_i    (request_valid),
+      .request_flit_i     (request_flit),
       .request_ready_o    (request_ready),
       .subscription_i     (subscription),
       .ring_cfg_i         (ring_cfg),
@@ -406,6 +472,7 @@ module hfh #(
   always_comb begin
     for (int unsigned r = 0; r < NumRings; r++) begin
       data_space_ok[r] = space_ok[r];
+      data_ring_record[r] = ring_record[r];
     end
   end
 

@@ -51,7 +51,7 @@ endef
 $(eval $(call record,recovery,ProvisionalRule,a corrupted session never becomes current))
 $(eval $(call record,recovery,HoldRule,intact message of a closed session was neither delivered nor named))
 $(eval $(call record,recovery,RangeRule,snapshot although every response came inside the timeout))
-$(eval $(call record,recovery,OrderlyStart,intact message of a closed session was neither delivered nor named))
+$(eval $(call record,recovery,LagRule,intact message of a closed session was neither delivered nor named))
 $(eval $(call record,pipeline,ForwardHistory,position sent twice on the lane output))
 $(eval $(call record,pipeline,ReportOnOutput,flag cleared with an item in the output register))
 $(eval $(call record,pipeline,ClearAtTail,flag cleared with items on the drain list))

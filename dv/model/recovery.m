@@ -9,7 +9,7 @@ const
   ProvisionalRule: true;
   HoldRule: true;
   RangeRule: true;
-  OrderlyStart: true;
+  LagRule: true;
 
   S0: 0;
   S1: 1;
@@ -121,6 +121,9 @@ var
   known: array [session_t] of pos_t;
   rest: boolean;
 
+  -- lines that carried the current session since it became current
+  shown: array [line_t] of boolean;
+
 function TagOf(s: session_t): tag_t;
 begin
   if s = S0 then return TAG_S0; end;
@@ -186,10 +189,10 @@ begin
   return forall l: line_t do !lines[l].busy & Progress(l) >= hold_mark end;
 end;
 
--- timely runs assume the channel synchronizes before the lines straddle a session change
-function Orderly(l: line_t): boolean;
+-- a line that has not carried the current session yet may lag behind it, and starts no change
+function Lagging(l: line_t): boolean;
 begin
-  return !OrderlyStart | !timely | synced | lines[l].feed = 0 | lines[Other(l)].feed > 0;
+  return LagRule & !shown[l];
 end;
 
 function Done(): boolean;
@@ -572,6 +575,9 @@ procedure EndHold();
 begin
   CloseSession();
   OpenSession(pending);
+  for m: line_t do
+    shown[m] := (m = hold_line);
+  end;
   for p: msg_t do
     if pending_held[p] then
       Place(p, TagOf(current));
@@ -663,6 +669,8 @@ begin
     return;
   elsif ProvisionalRule then
     lines[l].provisional[p] := true;
+  elsif Lagging(l) then
+    return;
   elsif HoldRule then
     StartHold(l, s);
     pending_held[p] := true;
@@ -692,6 +700,9 @@ begin
     assert found "unsynchronized packet with nothing held";
     cover "a packet close synchronized the channel" true;
     Sync(s, first);
+    for m: line_t do
+      shown[m] := (m = l);
+    end;
   end;
 
   if holding & s = pending then
@@ -701,6 +712,7 @@ begin
       end;
     end;
   elsif s = current then
+    shown[l] := true;
     for p: msg_t do
       if lines[l].provisional[p] then
         Place(p, TagOf(s));
@@ -708,6 +720,8 @@ begin
     end;
   elsif holding | (has_previous & s = previous) then
     -- stale
+  elsif Lagging(l) then
+    cover "a lagging line's packet of another session was dropped" true;
   elsif HoldRule then
     StartHold(l, s);
     for p: msg_t do
@@ -755,12 +769,17 @@ begin
 
   if !synced then
     Sync(s, p);
+    for m: line_t do
+      shown[m] := (m = l);
+    end;
   elsif holding then
     if s = current then
+      shown[l] := true;
       Beat(p);
     elsif s = pending then
       if l != hold_line then
         EndHold();
+        shown[l] := true;
         Beat(p);
       else
         pending_beat := true;
@@ -768,8 +787,11 @@ begin
       end;
     end;
   elsif s = current then
+    shown[l] := true;
     Beat(p);
   elsif has_previous & s = previous then
+    -- stale
+  elsif Lagging(l) then
     -- stale
   elsif HoldRule then
     StartHold(l, s);
@@ -857,6 +879,7 @@ begin
   idle_beats := (t ? 1 : 0);
   rest := false;
   for l: line_t do
+    shown[l] := false;
     lines[l].feed := 0;
     lines[l].next := 0;
     lines[l].busy := false;
@@ -930,7 +953,7 @@ ruleset l: line_t do
 
     ruleset k: 1..2 do
       rule "line sends a packet"
-        !lines[l].busy & lines[l].feed < 2 & lines[l].next + skip + k <= Last & Orderly(l)
+        !lines[l].busy & lines[l].feed < 2 & lines[l].next + skip + k <= Last
       ==>
       begin
         lines[l].busy := true;
@@ -946,7 +969,7 @@ ruleset l: line_t do
     ruleset fault: fault_t do
       ruleset f: msg_t do
         rule "line sends a damaged packet"
-          !lines[l].busy & lines[l].feed < 2 & lines[l].next + skip + 2 <= Last & Orderly(l)
+          !lines[l].busy & lines[l].feed < 2 & lines[l].next + skip + 2 <= Last
           & faults_left > 0 & fault != CLEAN
           & (fault = BAD_POSITION -> f != lines[l].next + skip)
           & (fault != BAD_POSITION -> f = 0)
@@ -968,7 +991,7 @@ ruleset l: line_t do
 
   ruleset skip: 0..Last - 1 do
     rule "line sends a heartbeat"
-      !lines[l].busy & lines[l].feed < 2 & lines[l].next + skip < Last & Orderly(l) & idle_beats > 0
+      !lines[l].busy & lines[l].feed < 2 & lines[l].next + skip < Last & idle_beats > 0
     ==>
     begin
       idle_beats := 0;
@@ -998,7 +1021,7 @@ ruleset l: line_t do
   end;
 
   rule "line sends a heartbeat and moves to the next session"
-    !lines[l].busy & lines[l].feed < 2 & Orderly(l)
+    !lines[l].busy & lines[l].feed < 2
   ==>
   begin
     Heartbeat(l, lines[l].feed, Last);

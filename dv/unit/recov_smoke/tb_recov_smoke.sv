@@ -1,0 +1,615 @@
+module tb_recov_smoke;
+  import hfh_pkg::*;
+
+  localparam hfh_cfg_t CFG = HFH_CFG;
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned WaitLimit = 2000;
+  localparam int unsigned Lanes = CFG.num_lanes;
+  localparam int unsigned MoldProfile = 2;
+  localparam int unsigned Channel = 3;
+  localparam int unsigned ChannelLane = 1;
+  localparam int unsigned SnapChannel = 6;
+  localparam int unsigned SnapLane = 0;
+  localparam int unsigned Timeout = 5;
+
+  // with an empty lane buffer a request gets 24 bytes for each of 256 - 32 units
+  localparam int unsigned FullCredit = 24 * (256 - 32);
+
+  // clock, cycle count and watchdog
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  int unsigned now = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) now <= now + 1;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
+    $fatal(1, "watchdog");
+  end
+
+  // device under test, with the fifth hfh_frame behind it as at the top level
+  logic                             tick = 1'b0;
+  logic              [   TimeW-1:0] time_now;
+  hfh_axis_t                        axis = '0;
+  logic                             tready;
+  logic                             frame_valid;
+  hfh_payload_beat_t                frame;
+  logic                             desc_valid;
+  hfh_message_t                     desc;
+  logic                             desc_ready;
+  logic                             beat_valid;
+  hfh_beat_t                        beat;
+  logic                             beat_ready;
+  logic                             lane_desc_valid      [           Lanes];
+  hfh_message_t                     lane_desc            [           Lanes];
+  logic                             lane_desc_ready      [           Lanes];
+  logic                             lane_beat_valid      [           Lanes];
+  hfh_beat_t                        lane_beat            [           Lanes];
+  logic                             lane_beat_ready      [           Lanes];
+  logic                             event_valid          [           Lanes];
+  hfh_recov_event_t                 event_data           [           Lanes];
+  logic                             cmd_valid            [           Lanes];
+  hfh_recov_cmd_t                   cmd                  [           Lanes];
+  logic                             cmd_ready            [           Lanes];
+  logic                             request_valid;
+  hfh_flit_t                        request_flit;
+  logic                             request_ready = 1'b1;
+  logic                             space_ok = 1'b1;
+  hfh_profile_t                     profiles             [CFG.num_profiles];
+  logic              [ProfileW-1:0] channel_profiles     [CFG.num_channels];
+  hfh_channel_cfg_t                 channel_cfgs         [CFG.num_channels];
+  logic                             channel_lanes        [CFG.num_channels];
+  logic                             ring_enable = 1'b1;
+  hfh_recov_stat_t                  stat;
+  logic                             drop_valid;
+  hfh_drop_e                        drop_reason;
+  logic                             busy;
+
+  assign time_now = 64'(now) * 64'd3;
+
+  hfh_recov #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .tick_i               (tick),
+      .time_i               (time_now),
+      .recovery_axis_i      (axis),
+      .recovery_tready_o    (tready),
+      .frame_valid_o        (frame_valid),
+      .frame_o              (frame),
+      .frame_desc_valid_i   (desc_valid),
+      .frame_desc_i         (desc),
+      .frame_desc_ready_o   (desc_ready),
+      .frame_beat_valid_i   (beat_valid),
+      .frame_beat_i         (beat),
+      .frame_beat_ready_o   (beat_ready),
+      .lane_desc_valid_o    (lane_desc_valid),
+      .lane_desc_o          (lane_desc),
+      .lane_desc_ready_i    (lane_desc_ready),
+      .lane_beat_valid_o    (lane_beat_valid),
+      .lane_beat_o          (lane_beat),
+      .lane_beat_ready_i    (lane_beat_ready),
+      .seq_event_valid_i    (event_valid),
+      .seq_event_i          (event_data),
+      .seq_cmd_valid_o      (cmd_valid),
+      .seq_cmd_o            (cmd),
+      .seq_cmd_ready_i      (cmd_ready),
+      .request_valid_o      (request_valid),
+      .request_flit_o       (request_flit),
+      .request_ready_i      (request_ready),
+      .request_space_ok_i   (space_ok),
+      .channel_cfg_i        (channel_cfgs),
+      .channel_lane_i       (channel_lanes),
+      .request_ring_enable_i(ring_enable),
+      .stat_o               (stat)
+  );
+
+  hfh_frame #(
+      .CFG     (CFG),
+      .PORT    (CFG.num_ports),
+      .RECOVERY(1'b1)
+  ) frame4 (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .in_valid_i       (frame_valid),
+      .in_i             (frame),
+      .profile_i        (profiles),
+      .channel_profile_i(channel_profiles),
+      .cycle_i          (now[StampW-1:0]),
+      .desc_valid_o     (desc_valid),
+      .desc_o           (desc),
+      .desc_ready_i     (desc_ready),
+      .beat_valid_o     (beat_valid),
+      .beat_o           (beat),
+      .beat_ready_i     (beat_ready),
+      .drop_valid_o     (drop_valid),
+      .drop_reason_o    (drop_reason),
+      .busy_o           (busy)
+  );
+
+  // settings
+  function automatic hfh_profile_t mold_profile();
+    hfh_profile_t profile;
+    profile = '0;
+    profile.header_bytes = 8'd20;
+    profile.session_offset = 8'd0;
+    profile.session_bytes = 4'd10;
+    profile.session_big_endian = 1'b1;
+    profile.sequence_offset = 8'd10;
+    profile.sequence_bytes = 4'd8;
+    profile.sequence_big_endian = 1'b1;
+    profile.count_offset = 8'd18;
+    profile.count_bytes = 2'd2;
+    profile.count_big_endian = 1'b1;
+    profile.length_offset = 8'd0;
+    profile.length_bytes = 2'd2;
+    profile.length_big_endian = 1'b1;
+    profile.length_adjust = 16'sd2;
+    profile.first_sequence = 64'd1;
+    return profile;
+  endfunction
+
+  initial begin
+    for (int p = 0; p < CFG.num_profiles; p++) profiles[p] = mold_profile();
+    for (int c = 0; c < CFG.num_channels; c++) begin
+      channel_profiles[c] = ProfileW'(MoldProfile);
+      channel_lanes[c] = (c % 2) == 1;
+      channel_cfgs[c] = '0;
+      channel_cfgs[c].enable = 1'b1;
+      channel_cfgs[c].recovery = RECOVER_REQUEST;
+      channel_cfgs[c].request_timeout = TickW'(Timeout);
+      channel_cfgs[c].retries = 4'd1;
+    end
+    channel_cfgs[SnapChannel].recovery = RECOVER_SNAPSHOT;
+    channel_cfgs[SnapChannel].retries  = 4'd0;
+  end
+
+  // sessions in wire order, byte 0 in bits 7:0
+  function automatic logic [SessionW-1:0] session_id(int unsigned seed);
+    logic [SessionW-1:0] id;
+    for (int k = 0; k < SessionW / 8; k++) id[8*k+:8] = 8'(seed * 7 + k + 1);
+    return id;
+  endfunction
+
+  // the lanes and the request ring take their inputs in about two cycles of three
+  initial begin
+    void'($urandom(1));
+    forever begin
+      @(negedge clk);
+      for (int l = 0; l < Lanes; l++) begin
+        cmd_ready[l] = $urandom_range(0, 2) != 0;
+        lane_desc_ready[l] = $urandom_range(0, 2) != 0;
+        lane_beat_ready[l] = $urandom_range(0, 2) != 0;
+      end
+      request_ready = $urandom_range(0, 2) != 0;
+    end
+  end
+
+  // monitors
+  int unsigned    stat_count[string];
+  hfh_recov_cmd_t cmd_seen  [Lanes]  [$];
+  hfh_flit_t      requests  [    $];
+  hfh_message_t   descs     [Lanes]  [$];
+  hfh_beat_t      beats     [Lanes]  [$];
+
+  initial begin
+    foreach (cmd_ready[l]) cmd_ready[l] = 1'b1;
+    foreach (lane_desc_ready[l]) lane_desc_ready[l] = 1'b1;
+    foreach (lane_beat_ready[l]) lane_beat_ready[l] = 1'b1;
+    request_ready = 1'b1;
+    foreach (event_valid[l]) begin
+      event_valid[l] = 1'b0;
+      event_data[l]  = '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < Lanes; l++) begin
+        if (cmd_valid[l] && cmd_ready[l]) cmd_seen[l].push_back(cmd[l]);
+        if (lane_desc_valid[l] && lane_desc_ready[l]) descs[l].push_back(lane_desc[l]);
+        if (lane_beat_valid[l] && lane_beat_ready[l]) beats[l].push_back(lane_beat[l]);
+      end
+      if (request_valid && request_ready) requests.push_back(request_flit);
+      if (stat.request) stat_count["request"]++;
+      if (stat.timeout) stat_count["timeout"]++;
+      if (stat.response) stat_count["response"]++;
+      if (stat.response_format) stat_count["format"]++;
+      if (stat.response_context) stat_count["context"]++;
+      if (stat.response_generation) stat_count["generation"]++;
+      if (stat.response_session) stat_count["session"]++;
+      if (stat.response_credit) stat_count["credit"]++;
+      if (stat.response_error) stat_count["error"]++;
+    end
+  end
+
+  function automatic int unsigned counted(string name);
+    return stat_count.exists(name) ? stat_count[name] : 0;
+  endfunction
+
+  task automatic fail(string text);
+    $display("TEST FAILED at cycle %0d: %s", now, text);
+    $fatal(1, text);
+  endtask
+
+  // stimulus
+  task automatic post(int unsigned lane, hfh_recov_event_t ev);
+    @(negedge clk);
+    event_valid[lane] = 1'b1;
+    event_data[lane]  = ev;
+    @(negedge clk);
+    event_valid[lane] = 1'b0;
+  endtask
+
+  function automatic hfh_recov_event_t make_event(hfh_recov_event_e kind, int unsigned channel,
+                                                  int unsigned slot);
+    hfh_recov_event_t ev;
+    ev = '0;
+    ev.kind = kind;
+    ev.channel = ChannelW'(channel);
+    ev.slot = GapW'(slot);
+    ev.session = session_id(channel);
+    ev.epoch = 8'd1;
+    return ev;
+  endfunction
+
+  task automatic answer(int unsigned lane, hfh_recov_cmd_t query, bit open, bit head,
+                        longint unsigned first, longint unsigned last);
+    hfh_recov_event_t ev;
+    ev = make_event(RECOV_RANGE, query.channel, query.slot);
+    ev.request_context = query.request_context;
+    ev.open = open;
+    ev.head = head;
+    ev.first = first;
+    ev.last = last;
+    post(lane, ev);
+  endtask
+
+  task automatic ticks(int unsigned count);
+    repeat (count) begin
+      @(negedge clk);
+      tick = 1'b1;
+      @(negedge clk);
+      tick = 1'b0;
+      repeat (4) @(negedge clk);
+    end
+  endtask
+
+  task automatic wait_cmd(int unsigned lane, hfh_recov_op_e op, output hfh_recov_cmd_t found);
+    int unsigned waited = 0;
+    while (cmd_seen[lane].size() == 0) begin
+      @(negedge clk);
+      if (++waited > WaitLimit) fail($sformatf("no %s command on lane %0d", op.name(), lane));
+    end
+    found = cmd_seen[lane].pop_front();
+    if (found.op != op)
+      fail($sformatf("lane %0d command %s, expected %s", lane, found.op.name(), op.name()));
+  endtask
+
+  task automatic wait_request(output hfh_flit_t found);
+    int unsigned waited = 0;
+    while (requests.size() == 0) begin
+      @(negedge clk);
+      if (++waited > WaitLimit) fail("no request record");
+    end
+    found = requests.pop_front();
+  endtask
+
+  task automatic check_request(hfh_flit_t flit, int unsigned channel, int unsigned context_id,
+                               int unsigned generation, int unsigned kind, longint unsigned first,
+                               longint unsigned last, int unsigned credit);
+    if (!flit.sop || !flit.eop || !flit.urgent) fail("request flit is not one urgent flit");
+    if (flit.item.kind != KIND_REQUEST || flit.item.line != LINE_BLOCK)
+      fail("request kind or line");
+    if (flit.item.length != 16'd32) fail("request payload is not 32 bytes");
+    if (flit.item.channel != ChannelW'(channel)) fail("request channel");
+    if (flit.item.epoch != 8'd1) fail("request epoch");
+    if (flit.item.position != first) fail($sformatf("request first %0d", flit.item.position));
+    if (flit.data[63:0] != last) fail($sformatf("request last %0d", flit.data[63:0]));
+    if (flit.data[71:64] != 8'(context_id))
+      fail($sformatf("request context %0d", flit.data[71:64]));
+    if (flit.data[79:72] != 8'(generation))
+      fail($sformatf("request generation %0d", flit.data[79:72]));
+    if (flit.data[87:80] != 8'(kind)) fail($sformatf("request kind %0d", flit.data[87:80]));
+    if (flit.data[95:88] != 8'd0) fail("request byte 35 is not zero");
+    if (flit.data[127:96] != 32'(credit))
+      fail($sformatf("request credit %0d, expected %0d", flit.data[127:96], credit));
+    if (flit.data[207:128] != session_id(channel)) fail("request session");
+    if (flit.data[255:208] != '0) fail("request tail bytes are not zero");
+  endtask
+
+  // one response frame: the 16-byte header, then the packet
+  task automatic send_frame(byte unsigned magic, int unsigned context_id, int unsigned generation,
+                            byte unsigned flags, longint unsigned q, byte unsigned packet[$],
+                            int unsigned cut = 0, bit user = 1'b0);
+    byte unsigned bytes  [$];
+    int unsigned  length;
+    length = packet.size();
+    bytes = {magic, 8'(context_id), 8'(generation), flags, 8'(length), 8'(length >> 8), 8'd0, 8'd0};
+    for (int k = 0; k < 8; k++) bytes.push_back(8'(q >> (8 * k)));
+    bytes = {bytes, packet};
+    repeat (cut) void'(bytes.pop_back());
+    for (int offset = 0; offset < bytes.size(); offset += StreamBytes) begin
+      @(negedge clk);
+      axis = '0;
+      axis.tvalid = 1'b1;
+      for (int k = 0; k < StreamBytes; k++) begin
+        if (offset + k < bytes.size()) begin
+          axis.tdata[8*k+:8] = bytes[offset+k];
+          axis.tkeep[k] = 1'b1;
+        end
+      end
+      axis.tlast = offset + StreamBytes >= bytes.size();
+      axis.tuser = axis.tlast && user;
+    end
+    @(negedge clk);
+    axis = '0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  // a packet of 24-byte messages at first, first + 1 and so on
+  function automatic void mold_packet(int unsigned channel, longint unsigned first,
+                                      int unsigned count, output byte unsigned packet[$]);
+    logic [SessionW-1:0] id;
+    id = session_id(channel);
+    packet.delete();
+    for (int k = 0; k < 10; k++) packet.push_back(id[8*k+:8]);
+    for (int k = 7; k >= 0; k--) packet.push_back(8'(first >> (8 * k)));
+    packet.push_back(8'(count >> 8));
+    packet.push_back(8'(count));
+    for (int m = 0; m < count; m++) begin
+      packet.push_back(8'd0);
+      packet.push_back(8'd22);
+      for (int k = 0; k < 22; k++) packet.push_back(8'(first + m + k));
+    end
+  endfunction
+
+  task automatic settle();
+    repeat (200) @(negedge clk);
+  endtask
+
+  task automatic expect_messages(int unsigned lane, int unsigned channel, longint unsigned first,
+                                 int unsigned count, int unsigned context_id,
+                                 int unsigned generation, bit last_flag, hfh_kind_e kind);
+    if (descs[lane].size() != count)
+      fail($sformatf("lane %0d holds %0d descriptors, expected %0d", lane, descs[lane].size(), count
+           ));
+    if (beats[lane].size() != count)
+      fail($sformatf("lane %0d holds %0d beats, expected %0d", lane, beats[lane].size(), count));
+    for (int m = 0; m < count; m++) begin
+      hfh_message_t d;
+      hfh_beat_t    b;
+      d = descs[lane].pop_front();
+      b = beats[lane].pop_front();
+      if (d.kind != kind) fail($sformatf("message %0d kind %s", m, d.kind.name()));
+      if (d.line != LINE_R) fail("recovered message not on line R");
+      if (d.channel != ChannelW'(channel)) fail("recovered message channel");
+      if (d.position != first + m) fail($sformatf("message %0d position %0d", m, d.position));
+      if (d.length != 16'd24) fail("recovered message length");
+      if (d.session != session_id(channel)) fail("recovered message session");
+      if (d.request_context != ContextW'(context_id) || d.generation != 8'(generation)) begin
+        fail("recovered message context or generation");
+      end
+      if (d.port[0] != (last_flag && m == count - 1)) fail("LAST flag on the wrong descriptor");
+      if (b.data[15:0] != 16'h1600 || b.data[23:16] != 8'(first + m)) fail("message bytes");
+      if (!b.last) fail("one-beat message without last");
+    end
+  endtask
+
+  // the test
+  initial begin
+    hfh_recov_cmd_t   query;
+    hfh_recov_cmd_t   lost;
+    hfh_flit_t        flit;
+    byte unsigned     packet[$];
+    hfh_recov_event_t ev;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    if (!tready) fail("recovery stream not ready out of reset");
+
+    // a beat in flight at reset is discarded with the rest of its frame
+    mold_packet(Channel, 100, 1, packet);
+    send_frame(8'hA1, 0, 1, 8'h01, 0, packet);
+    settle();
+    if (counted("context") != 0 || counted("format") != 0) fail("frame after reset was checked");
+
+    // settings arrive with the commit events
+    post(ChannelLane, make_event(RECOV_COMMIT, Channel, 0));
+    post(SnapLane, make_event(RECOV_COMMIT, SnapChannel, 0));
+
+    // request, response, and a query after the response was taken
+    post(ChannelLane, make_event(RECOV_PENDING, Channel, 1));
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    if (query.request_context != '0 || query.slot != 2'd1) fail("first query context or slot");
+    answer(ChannelLane, query, 1'b1, 1'b1, 100, 104);
+    wait_request(flit);
+    check_request(flit, Channel, 0, 1, 0, 100, 104, FullCredit);
+    mold_packet(Channel, 100, 5, packet);
+    send_frame(8'hA1, 0, 1, 8'h01, 0, packet);
+    settle();
+    expect_messages(ChannelLane, Channel, 100, 5, 0, 1, 1'b1, KIND_MESSAGE);
+    if (counted("response") != 1) fail("accepted response not counted once");
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b0, 1'b0, 0, 0);
+    settle();
+    $display("request and response: passed");
+
+    // dropped frames, one counter each
+    send_frame(8'hA2, 0, 1, 8'h00, 0, packet);
+    send_frame(8'hA1, 5, 1, 8'h00, 0, packet);
+    settle();
+    if (counted("format") != 1) fail("bad magic not counted as RESPONSE_FORMAT");
+    if (counted("context") != 1) fail("free context not counted as RESPONSE_CONTEXT");
+    if (descs[ChannelLane].size() != 0) fail("a dropped frame reached the lane");
+
+    // timeout, retry and give up
+    post(ChannelLane, make_event(RECOV_PENDING, Channel, 2));
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 200, 201);
+    wait_request(flit);
+    check_request(flit, Channel, 0, 2, 0, 200, 201, FullCredit);
+    send_frame(8'hA1, 0, 1, 8'h00, 0, packet);
+    settle();
+    if (counted("generation") != 1) fail("old generation not counted as RESPONSE_GENERATION");
+    ticks(Timeout);
+    settle();
+    if (counted("timeout") != 1) fail("request did not time out");
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 200, 201);
+    wait_request(flit);
+    check_request(flit, Channel, 0, 3, 0, 200, 201, FullCredit);
+    ticks(Timeout);
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 200, 201);
+    wait_cmd(ChannelLane, RECOV_LOST, lost);
+    if (lost.first != 200 || lost.last != 201 || lost.slot != 2'd2) fail("lost range");
+    if (requests.size() != 0) fail("a request after the retries ran out");
+    ev = make_event(RECOV_CLOSED, Channel, 2);
+    post(ChannelLane, ev);
+    settle();
+    $display("timeout and retry: passed");
+
+    // a grown gap is requested as it stands, and a filled one restores the retries
+    post(ChannelLane, make_event(RECOV_PENDING, Channel, 0));
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 300, 309);
+    wait_request(flit);
+    check_request(flit, Channel, 0, 4, 0, 300, 309, FullCredit);
+    mold_packet(Channel, 300, 3, packet);
+    packet[0] = packet[0] ^ 8'hff;
+    send_frame(8'hA1, 0, 4, 8'h00, 0, packet);
+    settle();
+    if (counted("session") != 1) fail("foreign session not counted as RESPONSE_SESSION");
+    if (descs[ChannelLane].size() != 0) fail("a frame of another session reached the lane");
+    mold_packet(Channel, 300, 230, packet);
+    send_frame(8'hA1, 0, 4, 8'h00, 0, packet);
+    settle();
+    if (counted("credit") != 1) fail("frame beyond the credit not counted as RESPONSE_CREDIT");
+    mold_packet(Channel, 300, 3, packet);
+    send_frame(8'hA1, 0, 4, 8'h01, 0, packet);
+    settle();
+    expect_messages(ChannelLane, Channel, 300, 3, 0, 4, 1'b1, KIND_MESSAGE);
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 303, 312);
+    wait_request(flit);
+    check_request(flit, Channel, 0, 5, 0, 303, 312, FullCredit);
+    post(ChannelLane, make_event(RECOV_CANCEL, Channel, 0));
+    settle();
+    mold_packet(Channel, 303, 2, packet);
+    send_frame(8'hA1, 0, 5, 8'h01, 0, packet);
+    settle();
+    if (counted("context") != 2) fail("response after a cancel not counted as RESPONSE_CONTEXT");
+    if (descs[ChannelLane].size() != 0) fail("a cancelled response reached the lane");
+    $display("range changes, session, credit and cancel: passed");
+
+    // a truncated frame stands as far as it was released, and counts as RESPONSE_ERROR
+    post(ChannelLane, make_event(RECOV_PENDING, Channel, 3));
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 400, 403);
+    wait_request(flit);
+    check_request(flit, Channel, 0, 6, 0, 400, 403, FullCredit);
+    mold_packet(Channel, 400, 4, packet);
+    send_frame(8'hA1, 0, 6, 8'h01, 0, packet, 30);
+    settle();
+    if (counted("error") != 1) fail("short frame not counted as RESPONSE_ERROR");
+    if (descs[ChannelLane].size() != 3) fail("messages before the cut were not released");
+    if (!descs[ChannelLane][2].aborted || !descs[ChannelLane][2].port[0]) begin
+      fail("the cut packet did not end with an aborted descriptor carrying LAST");
+    end
+    descs[ChannelLane].delete();
+    beats[ChannelLane].delete();
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b0, 1'b0, 0, 0);
+    settle();
+
+    // the request ring disabled answers a pending gap with RECOV_LOST at once
+    ring_enable = 1'b0;
+    post(ChannelLane, make_event(RECOV_PENDING, Channel, 1));
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 500, 502);
+    wait_cmd(ChannelLane, RECOV_LOST, lost);
+    if (lost.first != 500 || lost.last != 502) fail("lost range with the ring disabled");
+    post(ChannelLane, make_event(RECOV_CLOSED, Channel, 1));
+    ring_enable = 1'b1;
+    settle();
+    if (requests.size() != 0) fail("a request while the ring was disabled");
+    $display("error and disabled ring: passed");
+
+    // retries spent in SNAPSHOT mode fall back to a snapshot of the head gap
+    post(SnapLane, make_event(RECOV_PENDING, SnapChannel, 0));
+    wait_cmd(SnapLane, RECOV_QUERY, query);
+    answer(SnapLane, query, 1'b1, 1'b1, 600, 605);
+    wait_request(flit);
+    check_request(flit, SnapChannel, 0, 7, 0, 600, 605, FullCredit);
+    ticks(Timeout);
+    wait_cmd(SnapLane, RECOV_QUERY, query);
+    answer(SnapLane, query, 1'b1, 1'b1, 600, 605);
+    wait_request(flit);
+    check_request(flit, SnapChannel, 0, 8, 1, 600, 605, FullCredit - 48);
+    mold_packet(SnapChannel, 590, 2, packet);
+    send_frame(8'hA1, 0, 8, 8'h02, 620, packet);
+    mold_packet(SnapChannel, 592, 2, packet);
+    send_frame(8'hA1, 0, 8, 8'h05, 620, packet);
+    settle();
+    if (descs[SnapLane].size() != 6)
+      fail($sformatf("snapshot gave %0d descriptors", descs[SnapLane].size()));
+    if (descs[SnapLane][0].kind != KIND_SNAP_BEGIN || descs[SnapLane][0].position != 620) begin
+      fail("no SNAP_BEGIN at q ahead of the snapshot");
+    end
+    void'(descs[SnapLane].pop_front());
+    if (descs[SnapLane][4].kind != KIND_SNAP_END || descs[SnapLane][4].position != 620
+        || !descs[SnapLane][4].port[0]) begin
+      fail("no SNAP_END at q carrying LAST after the snapshot");
+    end
+    descs[SnapLane].delete(4);
+    expect_messages(SnapLane, SnapChannel, 590, 4, 0, 8, 1'b0, KIND_SNAP_MESSAGE);
+    wait_cmd(SnapLane, RECOV_QUERY, query);
+    answer(SnapLane, query, 1'b0, 1'b0, 0, 0);
+    settle();
+    $display("snapshot: passed");
+
+    // a request holds every unit its lane can promise, so a second one on that lane waits
+    post(ChannelLane, make_event(RECOV_PENDING, Channel, 0));
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 700, 700);
+    wait_request(flit);
+    check_request(flit, Channel, 0, 9, 0, 700, 700, FullCredit);
+    post(0, make_event(RECOV_PENDING, 4, 0));
+    wait_cmd(0, RECOV_QUERY, query);
+    if (query.request_context != 6'd1) fail("second context is not context 1");
+    answer(0, query, 1'b1, 1'b1, 800, 801);
+    wait_request(flit);
+    check_request(flit, 4, 1, 1, 0, 800, 801, FullCredit);
+    post(ChannelLane, make_event(RECOV_PENDING, 5, 0));
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    if (query.request_context != 6'd2) fail("third context is not context 2");
+    answer(ChannelLane, query, 1'b1, 1'b1, 900, 901);
+    settle();
+    if (requests.size() != 0) fail("a second request of a lane got credit it did not have");
+    mold_packet(Channel, 700, 1, packet);
+    send_frame(8'hA1, 0, 9, 8'h01, 0, packet);
+    settle();
+    expect_messages(ChannelLane, Channel, 700, 1, 0, 9, 1'b1, KIND_MESSAGE);
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b0, 1'b0, 0, 0);
+    wait_request(flit);
+    check_request(flit, 5, 2, 1, 0, 900, 901, FullCredit);
+    post(0, make_event(RECOV_CANCEL, 4, 0));
+    post(ChannelLane, make_event(RECOV_CANCEL, 5, 0));
+    settle();
+    $display("credit per lane: passed");
+
+    if (counted("request") != 11) fail($sformatf("%0d requests counted", counted("request")));
+    if (counted("timeout") != 3) fail($sformatf("%0d timeouts counted", counted("timeout")));
+    if (counted("response") != 6) fail($sformatf("%0d responses counted", counted("response")));
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
