@@ -96,13 +96,12 @@ output gating     aw_valid, w_valid and b_ready of m_axi_o and every irq_o bit a
                   taken their reset at the first clock edge
 ================  ===================================================================================
 
-hfh_recov and frame 4 are not built yet, so the top ties off everything that would come from them.
-recovery_tready_o follows the synchronized reset, high out of reset and low in reset, and the
-recovery stream is discarded. The recovery descriptor, beat and command inputs of both hfh_seq are
-held idle, and their recovery events are left unread. The request ring input of hfh_delivery is
-idle, the recovery counters of hfh_regs (recov_stat_i) are held at zero, and frame 4's busy and drop
-inputs of hfh_regs are held low. Without hfh_recov a gap of a channel in REQUEST or SNAPSHOT mode is
-never requested, answered or marked lost, so only channels with recovery mode NONE close their gaps.
+hfh_recov sits between the recovery stream and frame 4 (hfh_frame with PORT 4 and RECOVERY 1),
+whose descriptors and beats return to hfh_recov. Its lane buffers feed the recovery inputs of both
+hfh_seq, it exchanges recov_event_o and recov_cmd_i with each lane, and its request flits go to the
+request ring input of hfh_delivery. It sees space_ok_o of ring 16 and the enable of the request
+ring's entry of the ring settings. recovery_tready_o is the ready of hfh_recov ANDed with the block
+reset, and frame 4's busy and drop outputs go to hfh_regs with those of the ports.
 
 Ingress
 -------
@@ -254,7 +253,8 @@ The arbiter picks one event per cycle from three inputs: the two port descriptor
 queue, and the recovery input. Ports are served oldest stamp first, with ties to the lower port, and
 always win over the other inputs, which can wait. Serving the oldest visible head merges the two
 ports in the order in which their messages completed at hfh_frame, which is the first-arrival order
-of the interface specification.
+of the interface specification. The recovery input is held while the follow-up queue holds an event
+and for three cycles after a SNAP_BEGIN, see `Snapshots in the lane`_.
 
 The arbiter keeps a copy of each channel's session and E, one copy per port behind hfh_ram_1r1w,
 written at every pipeline writeback. It drops a port head that carries the current session and a
@@ -334,10 +334,12 @@ on quota_grant_i in the same cycle, and the classification then takes the grant 
 Channel state
 ~~~~~~~~~~~~~
 
-The state RAM holds, per channel, E, H, the current and previous session ids, the epoch, four gap
-slots (range and state: waiting, requested, snapshot wait or lost), the flags synchronized,
-draining, heartbeat delivered, snapshot active and session hold, the line health of A and B, and the
-settings loaded at the last commit event. The open gaps are kept sorted by position in the four
+The state RAM holds, per channel, E, H, the index expected next within packet E (0 in message
+sequencing), the current and previous session ids, the epoch, four gap slots (range and state:
+waiting, requested, snapshot wait or lost), the flags synchronized, draining, heartbeat delivered,
+snapshot active, snapshot cut and session hold, the position of a pending snapshot cut, one bit per
+line that is set once the line has carried the current session, the line health of A and B, and
+the settings loaded at the last commit event. The open gaps are kept sorted by position in the four
 entries of the state, each with the number of its slot, so the head gap is the first entry and
 starts at E whenever E is below H. Position comparisons take offsets from E modulo the sequence
 width. The line health and the loaded settings sit in flops beside the RAM. During a session hold
@@ -372,8 +374,20 @@ When a delivery at E empties the head gap, the same event moves E across the who
 sets the draining flag and sends that run to the drain list. A hold whose quota request is refused,
 or a split that finds no free gap slot, drops the message and counts it in REFUSED, and its position
 stays inside its gap or uncovered above H. A message with the previous session id is stale, and a
-message with any other id is handled by the session change rules below. In packet sequencing, s = E
-means the packet at E and the index expected next.
+message with any other id is handled by the session change rules below.
+
+In packet sequencing E names a packet, and s = E means the message of packet E with the index
+expected next. That message is delivered, or appended to the drain list while the channel drains,
+and the index moves on. Only the last message of the packet acts as a message at E does in message
+sequencing: E moves to the next packet, the index returns to 0, the head gap shrinks or closes and
+the run behind it drains. A message of packet E with a lower index is a duplicate. One with a higher
+index is refused while index 0 of packet E is missing and a gap covers E, and is a duplicate
+otherwise. The head gap keeps covering E while packet E is partly delivered, so a lost head gap is
+reported only when the packet is complete. A gap that opens at E in that time, for a run at E + 1,
+only gives that run a slot and is not counted in GAPS. A packet inside a gap is held from its message
+0 as a provisional run and commits into the gap when it closes, except that a one-message packet is
+held at once. A message inside a gap with an index above 0 is refused. A heartbeat at E is delivered
+only while the index is 0.
 
 A heartbeat at s = E is delivered as a HEARTBEAT item when the channel is not draining and the
 heartbeat-delivered flag is clear, and the flag is cleared whenever E moves. A heartbeat above H is
@@ -385,8 +399,9 @@ again as a follow-up event, which delivers it at E unless an event in between ha
 A message above H that ends its packet is held at once at the tail, as its close would do, because
 nothing can cut its packet any more. Once a message of a packet is provisional, the later messages
 of the packet are provisional too, so a run covers consecutive positions from its first position p
-and its message k lies at p + k. A later message of the packet that reaches E is delivered as usual
-and discards the run, whose positions all lie below it then, as duplicates. A message that skips a
+and its message k lies at p + k (in packet sequencing every message of the run lies at p, and the
+run keeps the index of its first message). A later message of the packet that reaches E is
+delivered as usual and discards the run, whose positions all lie below it then, as duplicates. A message that skips a
 position of the run, because the arbiter dropped its predecessor as a duplicate, is judged as usual
 and the run still closes with the packet. A message that would be provisional but cannot continue
 the run (a skipped position, a refused hold, the 513th provisional message) is refused with the rest
@@ -436,6 +451,15 @@ The first packet of an unsynchronized channel is provisional as a whole. Its clo
 its first position, raises the epoch, emits a SESSION item, and then commits the run, which starts
 at E and drains right after the SESSION record.
 
+In packet sequencing a run stays provisional while its packet lies in a gap or at or above H, and a
+later message of the packet that finds it below E, or at E with another index than the one expected,
+is judged as usual while the run still closes with the packet. The run is one piece at its packet
+p. When p = E, a first close event frees the messages below the expected index as duplicates, and
+the rest drain if they reach the end of the packet. A close inside a gap commits a run only when it
+starts at message 0 and ends the packet, and refuses it otherwise. A quota refusal of a provisional
+message discards the port's run (GAP_DISCARD), counts the refused message and every discarded one in
+REFUSED, and refuses the rest of the packet, so the packet stays missing and is recovered whole.
+
 Drain
 ~~~~~
 
@@ -448,7 +472,10 @@ the pipeline one event per run and no slot per item.
 While the flag is set, a message at E is appended to the drain list. Each time a channel's drain
 list runs empty, hfh_gap posts a DRAINED event with the last position it placed on the output. The
 list stays open at its null link, and hfh_seq clears the flag only when that position is E - 1, so
-an append that crosses the report continues the same drain instead of being stranded. An item counts
+an append that crosses the report continues the same drain instead of being stranded. In packet
+sequencing the flag clears only when the report also flags the end of a packet and no message of
+packet E has been taken, because a report of position E - 1 is sent both after the last message of
+packet E - 1 and after a message inside packet E. An item counts
 as placed when the output mux has taken its last flit, so nothing of the channel can overtake it
 once the flag clears.
 
@@ -493,10 +520,10 @@ Progress rules
   number missing, so it is recovered whole. REFUSED counts the refused message and each discarded
   one. A ring receives whole packets or none, with the exception listed under hfh_fanout.
 - Drain pause. hfh_gap pauses a channel's drain while a ring that subscribes to the channel and has
-  host space (space_ok) has either lane queue over half full (queue_backlog). One pause lasts at
-  most 2,048 cycles, and after a pause that reached the limit the drain runs without pausing until
-  its list is empty. A paused channel is skipped, so other channels keep draining, and live messages
-  never wait for a drain.
+  host space (space_ok) has either lane queue over half full (queue_backlog) and keeps writing
+  records (hfh_gap, Drain pause). A ring that has written no record for 2,048 cycles releases its
+  channels. A paused channel is skipped, so other channels keep draining, and live messages never
+  wait for a drain.
 
 Session change
 ~~~~~~~~~~~~~~
@@ -534,8 +561,22 @@ other line ends the hold. At the end of the hold every open gap is marked lost, 
 reports of `Gaps and windows`_ close the old session one gap and one drain at a time. When no gap is
 left and no drain runs, one event makes the change (steps 5 and 6, with GAP_TIMER_STOP of the
 session timer), and the waiting runs are then judged in the new session one port after the other.
-A heartbeat of a new id is dropped and starts no change. A long hold can therefore back up the
-waiting port's frames in hfh_frame.
+Because the second bank is not built, a long hold can back up the waiting port's frames in
+hfh_frame.
+
+A heartbeat of a new id is a packet of its own. It waits in its port's run as a packet of the new id
+does, starts or ends the hold in the same way, and is judged in the new session after the change,
+so it can deliver a HEARTBEAT at first_sequence or open a gap below its position. The arbiter holds
+its port after it as after a packet end.
+
+A line that has not carried the current session is behind (interface specification, Session
+change). The state keeps one bit per line. A line's bit is set when a message of the current id
+that ends its packet is judged, when a run of the current id closes, and when a heartbeat of that
+id is judged. At synchronization only the synchronizing line's bit is set, and at a change only the
+bit of the line that started the hold, until a waiting run of the other line closes in the new
+session. In AB mode while the other line is up, a packet or heartbeat of a new id from a line whose
+bit is clear is stale and starts no change, and a packet of the pending id during a hold is never
+stale for this reason. Stale heartbeats are not counted, because STALE counts messages.
 
 Commands to hfh_gap
 ~~~~~~~~~~~~~~~~~~~
@@ -562,9 +603,44 @@ the port's provisional run. GAP_TIMER_START and GAP_TIMER_STOP name a gap slot o
 (4), and GAP_BANK_SWAP is not sent. A lost gap's report stops its slot's timer, which may already
 have expired. One event sends at most three commands, its hold first.
 
-Snapshots, packet sequencing and the use of line R responses beyond their judgment as messages are
-not yet in the RTL of hfh_seq, and the session change is built in the reduced form given at the end
-of `Session change`_.
+GAP_DISCARD without all and with another place than PLACE_PROVISIONAL frees the run behind slot, which
+the end of a snapshot uses. The session change is built in the reduced form given at the end of
+`Session change`_.
+
+Snapshots in the lane
+~~~~~~~~~~~~~~~~~~~~~
+
+A gap that hfh_recov puts in snapshot wait (RECOV_SNAPSHOT_WAIT) is reported by a follow-up event
+once it is the head gap, as RECOV_PENDING with the snapshot flag and the head flag, and it is then
+requested again. RECOV_LOST marks a gap lost only when its range equals the gap's current range, so a
+decision about an earlier gap of a reused slot is dropped.
+
+A SNAP_BEGIN descriptor of a synchronized channel that is not draining emits the SNAP_BEGIN item for
+[E, q] and sets the snapshot flag. On a draining channel it goes back to the follow-up queue and is
+judged again. The arbiter serves the recovery input only while the follow-up queue is empty and not
+in the three cycles after it picked a SNAP_BEGIN, so no recovery item passes a SNAP_BEGIN that
+waits. While the flag is set, SNAP_MESSAGE descriptors are delivered in arrival order with their own
+positions, and held runs stay held. A SNAP_MESSAGE without the flag is dropped and counted in DUP_R,
+and a SNAP_BEGIN during a snapshot is dropped.
+
+SNAP_END emits the SNAP_END item and clears the flag. When q + 1 lies above E, the state records the
+cut at q + 1 and follow-up events remove what lies below it, one head gap per event, while the
+channel is not draining.
+
+=====================================================  =====================================================================
+Head gap at the cut step                               Action
+=====================================================  =====================================================================
+none                                                   E and H become q + 1, and the cut ends
+the gap reaches q + 1                                  the gap starts at q + 1, E becomes q + 1, and the cut ends
+below q + 1, its run ends at or below q + 1            the gap (RECOV_CLOSED) and its run (GAP_DISCARD) go, E moves past the
+                                                       run, and the next step follows
+below q + 1, its run starts at q + 1                   the gap goes, and the run drains from E = q + 1
+below q + 1, its run straddles q + 1                   the gap and the run go, and the part of the run from q + 1 becomes a
+                                                       lost gap in the same slot
+=====================================================  =====================================================================
+
+A run cannot be cut at a position inside hfh_gap, so in the last row the held messages above q are
+discarded and reported in a GAP record instead of being drained.
 
 hfh_seq ports
 ~~~~~~~~~~~~~
@@ -653,9 +729,12 @@ GAP_BANK_SWAP    makes the other bank current and releases its drain list, with 
 
 hfh_gap sends at most one link write per cycle to hfh_buf. A placement can need two (a PLACE_JOIN
 commit links the run before the gap to the piece and the piece to the run after it), so link writes
-that cannot go out at once wait in a queue of four. While the queue holds a link, neither the drain
-engine nor the discard walker issues a read, because the link may be the one that they would
-follow.
+that cannot go out at once wait in a queue of three. A command is accepted only while at most one
+link write waits and adds at most two, and a held item adds at most one at its placement, which
+cannot fall in the cycle in which a command is applied. Two commands in consecutive cycles can leave
+three link writes waiting, which is the bound and the depth of the queue. While the queue holds a
+link, neither the drain engine nor the discard walker issues a read, because the link may be the one
+that they would follow.
 
 Drain engine
 ^^^^^^^^^^^^
@@ -694,10 +773,18 @@ chains and clears them in one cycle, and the flush queues them as jobs in the fo
 Drain pause
 ^^^^^^^^^^^
 
-A channel is paused while a ring in its subscription_i mask has both ring_backlog_i and space_ok_i
-set. A paused channel is not taken by the engine, and a channel that becomes paused is left after
-its item in progress, so other channels keep draining. A channel that has been paused for 2,048
-consecutive cycles while its list holds cells drains without pausing until its list is empty.
+A ring holds drains while its ring_backlog_i and space_ok_i are both set, unless it has been
+backlogged for 2,048 consecutive cycles without a record written to it (ring_record_i). Its next
+record lets it hold drains again. The hold of each ring is registered, so it takes effect one cycle
+after its inputs. A channel is paused while a ring in its subscription_i mask holds drains. A paused
+channel is not taken by the engine, and a channel that becomes paused is left after its item in
+progress, so other channels keep draining.
+
+A pause has no limit of its own. It lasts as long as a subscribed ring stays backlogged and keeps
+writing records, because a drain must not fill a queue that live channels share. A ring that is
+stopped, out of host space or disabled releases its channels within 2,048 cycles. ring_backlog_i is
+high when either lane queue of the ring is over half full, so a backlog of the other lane's queue
+pauses this lane's drains as well.
 
 Gap windows
 ^^^^^^^^^^^
@@ -731,6 +818,7 @@ channel_profile_i  in   logic [ProfileW-1:0] [CFG.num_channels]  profile of each
 subscription_i     in   hfh_subscription_t [CFG.num_channels]    ring masks for the drain pause
 ring_backlog_i     in   logic [CFG.num_rings]                    queue_backlog_o of hfh_fanout
 space_ok_i         in   logic [CFG.num_rings]                    space_ok_o of hfh_ring, data rings
+ring_record_i      in   logic [CFG.num_rings]                    record_o of hfh_delivery, data rings, for the drain pause
 cell_write_o       out  hfh_cell_write_t                         cell data, descriptor and the link to set (cell_write_valid_o), no ready
 cell_write_cell_i  in   logic [CellW-1:0]                        cell allocated to the write, same cycle
 link_write_o       out  hfh_link_write_t                         link of a chain join (link_write_valid_o), no ready
@@ -757,47 +845,74 @@ read at once. Data and descriptor return two cycles after the read. This link pa
 loop of the unit. A cell write with link_valid set sets the link of link_address to the written
 cell, and link_write_i sets the link of address to next. The up to four link writes of a cycle enter
 a queue of eight per bank, which writes one per cycle, and a read of a link that waits in the queue
-is served from the queue. A link written in one cycle is read correctly from the next.
+is served from the queue. A link written in one cycle is read correctly from the next. No bound is
+proven for this queue. Within a held item each lane links into the bank of its previous cell, and
+the two lanes write distinct banks in a cycle, but the first cell of an item and the link writes of
+hfh_gap can name any bank, so the depth of eight rests on the overflow assertion and on the tests.
 
 Each bank keeps its free rows in an index FIFO behind hfh_ram_1r1w and hands out never-used rows from
 a counter first, so no pass over the free lists is needed after reset. The next free row of each
 bank waits at the head of the bank, a row freed while the head is empty goes there at once, and a
-cell freed in one cycle can be allocated from the next, the first cycle in which the quota counts
-it. Two frees of one bank in a cycle use a staging pair of registers. hfh_gap frees a cell in a fixed
-cycle after its read, and the two lanes never read one bank in the same cycle, so the pair is never
-needed by the lanes alone.
+cell freed in one cycle can be allocated from the next. The quota counts it one cycle later. Two
+frees of one bank in a cycle use a staging pair of registers. hfh_gap frees every cell in the cycle
+its data returns, two cycles after the read, and the two lanes never read one bank in the same
+cycle, so at most one free reaches a bank per cycle and the free FIFO takes it. The staging pair
+therefore stays empty with hfh_gap, and an assertion checks the premise that two frees of a cycle
+name distinct banks.
 
 Each lane writes one cell and reads one cell per cycle. A lane's next cell is chosen a cycle ahead
-from the banks with a free cell, the one with the shortest write queue first, from a start that
-rotates with each write, and lane 1 avoids lane 0's choice. A lane without a choice takes the lowest
-bank with a free cell that no other lane has chosen. When the last free cell is another lane's choice
-and that lane does not write in the cycle, the lane takes it, lane 0 first. The quota keeps this
-case rare: when the two lanes ask for the last free cell in one cycle, lane 0 is granted and lane 1
-is refused. A bank's SRAM does one access per cycle and a read takes it first. A write to a bank that
-is read in the cycle or that has writes waiting joins the bank's write queue of four entries, which
-writes its oldest entry in a cycle without a read. A read of a cell in the queue is served from the
-queue, the youngest copy first. Reads of a bank whose write queue is full are held off
-(cell_read_ready_o low), which bounds the queue, and two reads of one bank in one cycle are resolved
-by cell_read_ready_o, with the lanes taking turns. A cell written in one cycle is read correctly from
-the next.
+from registered state alone, among the banks whose head holds a free cell and that neither lane has
+chosen. The bank with the shortest write queue is taken first, from a start that rotates with each
+write, and lane 1 avoids lane 0's new choice. A new choice of the bank that a lane without a choice
+takes in the same cycle is dropped. A lane without a choice takes the lowest bank with a free cell
+that no other lane has chosen. When the last free cell is another lane's choice and that lane does
+not write in the cycle, the lane takes it, lane 0 first. The quota keeps this case rare, because when
+the two lanes ask for the last free cell in one cycle, lane 0 is granted and lane 1 is refused.
 
-The quota unit keeps each channel's use u, its effective reserve and cap, and the targets of its
-last QUOTA_COMMIT in flops, and the committed count C, the sum over channels of max(u, reserve). A
-hold of n cells is granted when u + n is at most the reserve, or when u + n is at most reserve + cap
-and C + max(u + n, reserve) - max(u, reserve) is at most the total. The answer is combinational from
-registered counts, and when both lanes ask in one cycle lane 0 is decided first and lane 1 sees its
-effect on C. Use grows at the grant and falls by one at each cell_free_i of the channel. A
-QUOTA_COMMIT is always granted and loads reserve_cells and cap_cells of the channel from
-channel_cfg_i as targets. A raised reserve applies at once but only as far as C stays within the
-total, because the check of hfh_regs can be overtaken by grants between the write and the commit
-event, and the rest waits for a later commit. A raised cap applies at once. A lowered reserve or cap
-follows the use down to its target, so it takes effect once u has fallen to it. A granted hold
-always finds a free cell, because C never exceeds the total. A channel is served by one lane, so the
-two lanes never name one channel in a cycle.
+A bank's SRAM does one access per cycle and a read takes it first. A write to a bank that is read in
+the cycle or that has writes waiting joins the bank's write queue of four entries, which writes its
+oldest entry in a cycle without a read. A read of a cell in the queue is served from the queue, the
+youngest copy first. Reads of a bank whose write queue is full are held off (cell_read_ready_o low),
+which bounds the queue, and two reads of one bank in one cycle are resolved by cell_read_ready_o,
+with the lanes taking turns. A cell written in one cycle is read correctly from the next.
+
+The quota unit keeps, per channel, the use u, the effective reserve r and cap k and the targets of
+the last QUOTA_COMMIT, and beside them in flops the reserve room max(r - u, 0), the cap room
+r + k - u and the share max(u, r). The committed count C is the sum of the shares and the free pool
+F is CFG.num_cells - C, both in flops. Events are applied one cycle after they occur, from pending
+registers, so the answer in the cycle of a request is a select of registered values by the channel
+and two compares.
+
+A hold of n cells is granted when n is at most the channel's cap room and either n is at most its
+reserve room or n + P + A is at most the reserve room plus F. P is the sum of the charges of the
+previous cycle. A granted hold is charged its cells above the reserve room, and a QUOTA_COMMIT is
+charged the amount by which its reserve target exceeds the current reserve. A is the number of cells
+asked by holds of lower lanes in the same cycle, counted whether or not they are granted, so lane 1
+does not wait for lane 0's answer. When the two lanes ask for the last free cells in one cycle, lane
+0 is granted and lane 1 is refused. Lane 1 is also refused when its cells above its reserve do not
+fit beside lane 0's whole request, even if lane 0 is refused. A lane that asks for the channel of its
+own hold granted in the previous cycle reads the rooms that hold left (reserve room less its cells,
+at least 0, and cap room less its cells) in place of the flops. A cell freed in a cycle counts from
+the second cycle after the free, and a commit applies to holds from the second cycle after the
+commit. A QUOTA_COMMIT is always granted.
+
+In the cycle after the events, a grant adds its cells to the use and each cell_free_i takes one
+away. A commit loads reserve_cells and cap_cells of the channel from channel_cfg_i, as they were in
+the commit cycle, as targets. It raises the cap at once to a higher target, and the reserve to a
+higher target as far as C stays within the total (up to max(u, r) + F less the charges of that
+cycle's grants and of commits of lower lanes). The rest of a raise waits for a later commit, because
+the check of hfh_regs can be overtaken by grants between the write and the commit event. A lowered
+reserve or cap is applied only by the settle scan, which visits one channel per cycle in turn and
+sets r to max(target, min(r, u)) and then k to max(cap target, min(k, max(u - r, 0))). The scan skips
+a channel that is asked for in that cycle or that has a pending event, so a lowering never meets a
+hold judged against the higher settings, and it takes effect at a visit once u has fallen to it. A
+granted hold always finds a free cell, because C never exceeds the total. A channel is served by one
+lane, so the two lanes never name one channel in a cycle.
 
 Concurrent assertions check the invariants: allocated plus free cells equal CFG.num_cells, no channel
 holds more than its reserve plus cap, C equals the sum it stands for and never exceeds the total,
-and, against a simulation-only map of the allocated cells, no cell is handed out twice and every
+the views in flops match the counts, the charges of a cycle cover the growth of C in the next, and,
+against a simulation-only map of the allocated cells, no cell is handed out twice and every
 freed cell was allocated.
 
 =================  ===  ====================================  ========================================================================
@@ -813,75 +928,157 @@ cell_free_i        in   hfh_cell_free_t [CFG.num_lanes]       cell and its chann
 quota_i            in   hfh_quota_req_t [CFG.num_lanes]       channel and cells (quota_valid_i)
 quota_grant_o      out  logic [CFG.num_lanes]                 grant, same cycle
 channel_cfg_i      in   hfh_channel_cfg_t [CFG.num_channels]  reserve_cells and cap_cells
-committed_cells_o  out  logic [CellW:0]                       committed count C
-channel_cells_o    out  logic [CellW:0] [CFG.num_channels]    use of each channel
+committed_cells_o  out  logic [CellW:0]                       committed count C, from the second cycle after the events that change it
+channel_cells_o    out  logic [CellW:0] [CFG.num_channels]    use of each channel, with the same latency
 =================  ===  ====================================  ========================================================================
 
 Recovery
 --------
 
-hfh_recov holds CFG.num_contexts request contexts. A context holds the channel, gap slot, epoch,
-session, kind (retransmit or snapshot), the range last requested, the retries left, the deadline and
-the credit, and its generation sits in flops so that it survives reuse. A gap whose window expires
-sets a pending bit for its (channel, slot) through RECOV_PENDING, so a lane never waits for a free
-context. The lowest free context is allocated to a pending slot, round robin over pending slots.
+hfh_recov holds CFG.num_contexts request contexts, a pending bit for each gap slot of every channel,
+and a response buffer for each lane. It is built from three modules. hfh_recov_rx takes the recovery
+stream and checks each response header, hfh_recov_route moves the output of frame 4 into the lane
+buffers, and hfh_recov_ctx keeps the contexts and writes request records and commands to the lanes.
+The contexts are updated by all three in the same cycle, and a free from hfh_seq wins over every
+other update of the same context.
 
-Requests and responses
-~~~~~~~~~~~~~~~~~~~~~~
+Contexts
+~~~~~~~~
 
-A new context first sends RECOV_QUERY and gets the gap's current range in a RECOV_RANGE event from
-the pipeline. It then reserves credit in the response buffer of the channel's lane and writes a
-request record to ring 16 with the generation raised by one. The record names the range, the
-session, the kind and the credit, as the interface specification lays out. The credit is 24 bytes
-times the smaller of the free descriptors and the free beats of the lane buffer not yet reserved by
-other requests, because a message of at least 24 bytes needs one descriptor and at most one beat per
-24 bytes. That is the message size for which the interface specification guarantees the rate. A
-response of shorter messages can fill the buffer first, and frame 4 then ends its packet as OVERRUN.
-A request waits while its credit would be below 2,048 bytes. While ring 16 is disabled, a pending
-gap is answered with RECOV_LOST at once.
+A context holds, in flops, its state, channel, gap slot, lane, generation, request kind, retries
+left, deadline, credit left and reserved buffer units. The generation survives reuse. The range last
+requested, the epoch and the session of the request sit in two hfh_ram_1r1w copies, one read when a
+range answer is judged and one read when the request record is written. hfh_recov_route keeps a
+third copy of the session and the snapshot sequence q of the last accepted frame, also behind
+hfh_ram_1r1w.
 
-The recovery stream is accepted at one beat per cycle without exception. hfh_recov checks each
-response frame's header against its context (free context, generation, format) and the session id in
-the packet header against the context's session before any message is released, and drops a failing
-frame whole and counts it. A frame that would exceed its credit is dropped the same way, so frame
-4's FIFOs and the lane buffers cannot overflow. Frames that pass go through frame 4 into the lane's
-response buffer (descriptors and beats behind hfh_ram_1r1w), and hfh_seq takes them as line R items
-in its free slots. Each lane has its own buffer, so one lane's backlog never blocks the other's
-responses.
+===========  ================================================================================
+State        Meaning
+===========  ================================================================================
+FREE         no gap, and allocatable once its reservation has been returned
+QUERY        RECOV_QUERY is to be sent to the lane
+RANGE_WAIT   the RECOV_RANGE answer is due
+ISSUE        waits for buffer credit and for space in ring 16
+ISSUING      the request record is read from RAM and offered to hfh_delivery
+OUTSTANDING  the request is out, its deadline runs and its credit takes response frames
+LOST_WAIT    RECOV_LOST was sent, and the context waits for RECOV_CLOSED or a RECOV_RANGE
+===========  ================================================================================
 
-Retry rule
-~~~~~~~~~~
+RECOV_PENDING sets the pending bit of its (channel, slot), with the snapshot flag of the event, so
+a lane never waits for a free context. Allocation is a two-level pick over the 256 bits (64 at the
+make pnr size) in groups of 16. A round robin pick among the groups that hold a pending bit is
+registered, and in the next cycle the lowest pending slot of that group takes the lowest free
+context, which starts in QUERY with the channel's retries and kind SNAPSHOT when the snapshot flag
+was set. RECOV_CLOSED clears the pending bit and frees the context of its (channel, slot),
+RECOV_CANCEL does the same for every slot of the channel, and RECOV_COMMIT loads the recovery mode,
+request_timeout and retries of its channel from channel_cfg_i.
 
-After a response frame flagged LAST has been taken by the pipeline, which hfh_recov sees at its
-buffer's read port, and after a timeout, the context sends RECOV_QUERY again, so the answer reflects
-every message of the response. Its RECOV_RANGE answer decides the next step.
+Requests
+~~~~~~~~
 
-============================================  ==============================================================
-Answer                                        Next step
-============================================  ==============================================================
-gap closed, or lost                           the context is freed
-some positions of the last range were filled  retries restart at retries, and the current range is requested
-nothing filled, retries left                  retries drop by one, and the current range is requested
-nothing filled, none left, SNAPSHOT mode      the gap falls back to a snapshot
-nothing filled, none left, otherwise          RECOV_LOST with the range last requested
-============================================  ==============================================================
+Each lane has one command register. A range judgment that needs RECOV_LOST or RECOV_SNAPSHOT_WAIT
+goes first, and otherwise the lowest context in QUERY of that lane sends RECOV_QUERY, while fewer
+than 4 queries of the lane wait for an answer. hfh_seq answers each query with one RECOV_RANGE,
+which enters a queue of 8 per lane. One answer per cycle is judged, alternating between the lanes,
+against the range that the context last requested. An answer for a context that is not in
+RANGE_WAIT or LOST_WAIT, or whose channel and slot differ, is ignored.
 
-The current range may have grown at the top, and it is requested as it stands. hfh_seq applies
-RECOV_LOST only when the gap's range still equals the range in the command, and answers every
-RECOV_QUERY and RECOV_LOST with one RECOV_RANGE, so a gap that changed in the meantime goes back to
-the table instead of being marked lost. A RECOV_RANGE for a context that no longer waits for one is
-ignored. RECOV_CLOSED frees the context of a gap that closed, RECOV_CANCEL frees every context of a
-channel, and a freed context's late responses fail the context or generation check.
+================================================  ==============================================================
+Answer                                            Next step
+================================================  ==============================================================
+gap closed                                        the context is freed
+in LOST_WAIT, range unchanged                     the context is freed
+ring 16 disabled, or recovery mode NONE           RECOV_LOST with the answered range, then LOST_WAIT
+first answer, kind SNAPSHOT, gap not the head     RECOV_SNAPSHOT_WAIT, and the context is freed
+first answer                                      the answered range is requested
+range changed, or in LOST_WAIT                    retries restart at retries, and the answered range is requested
+range unchanged, retries left                     retries drop by one, and the answered range is requested
+range unchanged, none left, SNAPSHOT mode, head   a snapshot of the answered range, retries restart
+range unchanged, none left, SNAPSHOT mode         RECOV_SNAPSHOT_WAIT, and the context is freed
+range unchanged, none left, otherwise             RECOV_LOST with the answered range, then LOST_WAIT
+================================================  ==============================================================
+
+A gap that was filled in part, shrunk or grown since the last request is requested as it stands
+with its retries restored (Protocol models, Rules the models fixed, rule 7). A request that follows a snapshot whose SNAP_BEGIN was accepted has kind
+SNAPSHOT_CONTINUE. A request writes the range, epoch and session of the answer to the three RAM
+copies, and the context waits in ISSUE.
+
+One context at a time goes from ISSUE to the request port. Its entry is read from RAM, the record
+(kind KIND_REQUEST, line 3, urgent, one flit) is offered to hfh_delivery, and at the handshake the
+context takes the next generation and its deadline, REQUESTS counts, and the context becomes
+OUTSTANDING. A record is picked only while ring 16 is enabled and space_ok_o of ring 16 is high. A
+record on offer is withdrawn when ring 16 is disabled, because the ring takes nothing then, and the
+context queries again. While ring 16 is disabled every context in ISSUE returns to QUERY, so a
+pending gap is answered with RECOV_LOST at once.
+
+Credit
+~~~~~~
+
+Each lane buffer holds 256 descriptors and 256 beats in hfh_frame_fifo queues over hfh_ram_1r1w.
+The free units of a lane are the smaller of its free descriptors and free beats. The units that
+a lane can still promise are its free units less the units reserved by its contexts and less 32
+units for frames that have left the recovery stream and are still in hfh_recov_rx or frame 4. A
+context in ISSUE is picked only when its lane can promise at least 88 units (2,048 bytes and the
+two descriptors of a snapshot). The request then reserves every unit its lane can promise, and its
+credit is 24 bytes per unit, less two units for a snapshot. A message of at least 24 bytes needs
+one descriptor and at most one beat per 24 bytes, so the frames of one request cannot fill more
+than it reserved. The reserved units of each lane are summed in two registered steps, so a request
+is picked at most every 5 cycles.
+
+The reservation of a context is returned when its request ends (its LAST descriptor was taken, it
+timed out, or the context was freed), except while a frame of that context is still arriving on the
+stream, in which case it is returned when that frame has ended. The frame's remaining beats then
+lie within the 32 transit units.
+
+Responses
+~~~~~~~~~
+
+hfh_recov_rx registers the stream and takes one beat per cycle. recovery_tready_o is low only in
+reset. After reset it discards beats up to and including the next tlast. The first beat of a frame
+is the response header, checked in this order: a full 16-byte beat with magic 0xA1
+(RESPONSE_FORMAT), a context in range and not free (RESPONSE_CONTEXT), the context's generation
+(RESPONSE_GENERATION), and 16 + packet length within the credit left (RESPONSE_CREDIT). A frame that
+fails is discarded to its tlast and counted. A frame that passes takes its bytes from the credit,
+and its packet goes to frame 4 one beat per cycle with line R, the channel, context and generation
+of the context, time_i of the header beat as its timestamp, and the LAST and SNAP_END flags in bits
+0 and 1 of port. Bytes past the packet length are dropped. tuser on the last beat, or a frame that
+ends before its packet length, sets error on the packet's last beat, counts RESPONSE_ERROR, and
+frame 4 aborts the packet there.
+
+The session is checked by hfh_recov_route on each descriptor that frame 4 releases, against the
+session stored for its context. A descriptor whose session differs is dropped with its beats, so
+every message of the frame is dropped. RESPONSE_SESSION or RESPONSES counts at the first descriptor
+of each packet. A descriptor is routed to the lane of its channel in one cycle, and its beats follow
+through a queue of 8 jobs. Both lanes have their own buffer, so the recovery stream never waits on a
+lane and one lane's backlog does not hold up the other's responses. Only messages below 24 bytes can
+fill a lane buffer beyond the credit. hfh_recov_route then holds frame 4 back until frame 4 ends the
+packet as OVERRUN, and the other lane waits meanwhile.
+
+For a context of kind SNAPSHOT or SNAPSHOT_CONTINUE whose generation matches, messages become
+SNAP_MESSAGE. After a frame flagged SNAP_BEGIN was accepted, a SNAP_BEGIN descriptor at position q
+goes ahead of the next descriptor of that context, and a SNAP_END descriptor at position q follows
+the last message of a frame flagged SNAP_END that ended without error. LAST stays on the descriptor
+that ends the frame, or moves to the SNAP_END descriptor after it.
+
+Timeouts and the end of a request
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When hfh_seq takes from a lane buffer a descriptor that carries LAST and ends its frame, and its
+generation is the context's, the context leaves OUTSTANDING and queries again, so the answer
+reflects every message of the response. The deadline is the tick count at the handshake plus
+request_timeout (0 acts as 1). Each cycle every OUTSTANDING context compares its deadline with the
+tick count into a registered flag, and the lowest flagged context times out in the next cycle,
+counts TIMEOUTS and queries again. In both cases the credit left drops to 0, so a later frame of
+that request is dropped as RESPONSE_CREDIT, and the next request carries a new generation. A context
+is freed when hfh_seq reports its gap closed or its channel changed session, and a late response
+to a freed or reused context fails the context or generation check.
 
 Snapshots
 ~~~~~~~~~
 
 A snapshot is requested only for the head gap. When the fallback finds the gap is not the head, the
 context sends RECOV_SNAPSHOT_WAIT and is freed, and hfh_seq posts RECOV_PENDING with the snapshot
-flag once that gap is the head gap. hfh_recov marks the frames of a snapshot in its lane buffer. It
-writes a SNAP_BEGIN descriptor (position q) ahead of the first frame, gives the snapshot's messages
-kind SNAP_MESSAGE, and writes a SNAP_END descriptor after the frame flagged SNAP_END has closed
-without error.
+flag once that gap is the head gap.
 
 hfh_seq takes SNAP_BEGIN only when the channel is not draining, and until then it stays at the head
 of the lane's buffer. It emits the SNAP_BEGIN item for [E, q] and sets the snapshot flag.
@@ -891,28 +1088,30 @@ below E (RECOV_CLOSED for each gap), drains the run that holds E if there is one
 flag. A snapshot whose frames stop before SNAP_END keeps the flag, and the context continues it with
 SNAPSHOT_CONTINUE under the retry rule.
 
-=====================  ===  =======================================  =============================================================================================================
-Port                   Dir  Type                                     Description
-=====================  ===  =======================================  =============================================================================================================
-tick_i                 in   logic                                    timer tick
-time_i                 in   logic [63:0]                             timestamp of request records
-recovery_axis_i        in   hfh_axis_t                               response stream
-recovery_tready_o      out  logic                                    low only in reset
-frame_o                out  hfh_payload_beat_t                       response packet from byte 0, line R, context and generation (frame_valid_o), no ready
-frame_desc_i           in   hfh_message_t                            descriptor (frame_desc_valid_i, frame_desc_ready_o)
-frame_beat_i           in   hfh_beat_t                               message beats (frame_beat_valid_i, frame_beat_ready_o)
-lane_desc_o            out  hfh_message_t [CFG.num_lanes]            line R and snapshot descriptors (lane_desc_valid_o, lane_desc_ready_i)
-lane_beat_o            out  hfh_beat_t [CFG.num_lanes]               message beats (lane_beat_valid_o, lane_beat_ready_i)
-seq_event_i            in   hfh_recov_event_t [CFG.num_lanes]        from hfh_seq (seq_event_valid_i), no ready
-seq_cmd_o              out  hfh_recov_cmd_t [CFG.num_lanes]          to hfh_seq (seq_cmd_valid_o, seq_cmd_ready_i)
-request_flit_o         out  hfh_flit_t                               item kind KIND_REQUEST and its payload beat (request_valid_o, request_ready_i), low while ring 16 lacks space
-profile_i              in   hfh_profile_t [CFG.num_profiles]         session field of response packets
-channel_profile_i      in   logic [ProfileW-1:0] [CFG.num_channels]  profile of each channel
-channel_cfg_i          in   hfh_channel_cfg_t [CFG.num_channels]     mode, timeout, retries, loaded at RECOV_COMMIT
-channel_lane_i         in   logic [CFG.num_channels]                 lane of each channel
-request_ring_enable_i  in   logic                                    ring 16 enabled
-stat_o                 out  hfh_recov_stat_t                         increments of the recovery counters
-=====================  ===  =======================================  =============================================================================================================
+hfh_recov ports
+~~~~~~~~~~~~~~~
+
+======================  ===  =======================================  =============================================================================================================
+Port                    Dir  Type                                     Description
+======================  ===  =======================================  =============================================================================================================
+tick_i                  in   logic                                    timer tick
+time_i                  in   logic [63:0]                             timestamp of request records and of recovered messages
+recovery_axis_i         in   hfh_axis_t                               response stream
+recovery_tready_o       out  logic                                    low only in reset
+frame_o                 out  hfh_payload_beat_t                       response packet from byte 0, to frame 4 (frame_valid_o), no ready
+frame_desc_i            in   hfh_message_t                            descriptor of frame 4 (frame_desc_valid_i, frame_desc_ready_o)
+frame_beat_i            in   hfh_beat_t                               message beats of frame 4 (frame_beat_valid_i, frame_beat_ready_o)
+lane_desc_o             out  hfh_message_t [CFG.num_lanes]            line R and snapshot descriptors (lane_desc_valid_o, lane_desc_ready_i)
+lane_beat_o             out  hfh_beat_t [CFG.num_lanes]               message beats (lane_beat_valid_o, lane_beat_ready_i)
+seq_event_i             in   hfh_recov_event_t [CFG.num_lanes]        from hfh_seq (seq_event_valid_i), no ready
+seq_cmd_o               out  hfh_recov_cmd_t [CFG.num_lanes]          to hfh_seq (seq_cmd_valid_o, seq_cmd_ready_i)
+request_flit_o          out  hfh_flit_t                               request record, one flit (request_valid_o, request_ready_i)
+request_space_ok_i      in   logic                                    space_ok_o of ring 16
+channel_cfg_i           in   hfh_channel_cfg_t [CFG.num_channels]     mode, timeout, retries, loaded at RECOV_COMMIT
+channel_lane_i          in   logic [CFG.num_channels]                 lane of each channel
+request_ring_enable_i   in   logic                                    ring 16 enabled
+stat_o                  out  hfh_recov_stat_t                         increments of the recovery counters, registered
+======================  ===  =======================================  =============================================================================================================
 
 Delivery
 --------
@@ -1005,6 +1204,13 @@ current cycle still shows the popped record in its registered status, so its nex
 queue_next_bytes_i. A run of records of one ring and records of different rings therefore both go at
 one record start per cycle. Within a ring the two lanes alternate.
 
+The turn ring also keeps its turn while its deficit covers its head record but its staging blocks
+are all in flight (ring_room_i low), and no weighted record is chosen until the room returns. A
+visit to a ring without room adds the quantum and chooses nothing. Staging room comes back only as
+the shared W channel drains, so passing the ring over would let the write side and not the weights
+set the shares whenever the host bus is the limit. The urgent and guaranteed classes still skip a
+ring without room.
+
 hfh_sched keeps a space credit per ring, the host space not yet promised to a chosen record. A record
 is chosen only when the credit covers its bytes plus the largest wrap skip it can cause, which is its
 own bytes less 8, and that sum is taken from the credit in the same cycle. hfh_ring returns the part
@@ -1095,6 +1301,12 @@ request_ready_o falls while the buffer is full.
 A SLVERR or DECERR response sets the ring's sticky error and stops the ring as a disable does.
 quiesce_i stops new AW handshakes and new pops, and idle_o rises after the last response.
 
+The settings that feed long paths (mode, ring size and mask, PUBLISH_TIMER, THRESHOLD and the
+interrupt enable), read_pointer_i and quiesce_i are registered at the port, and the size arrives
+decoded as a size and a mask. They take effect one cycle later than the other inputs. A stale read
+pointer only understates the free space, so the space credit and the threshold rule stay on the
+safe side.
+
 =====================  ===  ===========================================  ================================================================
 Port                   Dir  Type                                         Description
 =====================  ===  ===========================================  ================================================================
@@ -1122,7 +1334,7 @@ request_bytes_o        out  logic [16:0]                                 its rec
 request_next_valid_o   out  logic                                        a second request record waits
 request_next_bytes_o   out  logic [16:0]                                 its record bytes
 hold_o                 out  logic                                        hfh_sched pops nothing in the next cycle
-ring_room_o            out  logic [CFG.num_rings+1]                      at most two staging blocks of the ring in flight
+ring_room_o            out  logic [CFG.num_rings+1]                      at most three staging blocks of the ring in flight
 space_return_o         out  logic [31:0] [CFG.num_rings+1]               space for the credit of hfh_sched
 ring_active_o          out  logic [CFG.num_rings+1]                      the ring is on and has no write error
 ring_clear_o           out  logic [CFG.num_rings+1]                      the ring is off
@@ -1376,8 +1588,10 @@ drain list positions        hfh_gap, each         64 x 64 bits                  
 cells and descriptors       hfh_buf               8 x 2,048 x 620 bits          8 x 128 x 620 bits     hfh_ram_sp
 cell links                  hfh_buf               8 x 2,048 x 14 bits           8 x 128 x 14 bits      hfh_ram_1r1w
 free cell FIFOs             hfh_buf               8 x 2,048 x 11 bits           8 x 128 x 7 bits       hfh_ram_1r1w
-contexts                    hfh_recov             64 x about 300 bits           16 x about 300 bits    hfh_ram_1r1w
-response buffer             hfh_recov, per lane   512 x 288 and 512 x 513 bits  same                   hfh_ram_1r1w
+context ranges              hfh_recov             64 x (128, 216, 80, 64) bits  16 x the same          hfh_ram_1r1w
+context fields              hfh_recov             64 x 71 bits                  16 x 71 bits           flops
+range answer queues         hfh_recov             2 x 8 x 232 bits              same                   flops
+response buffer             hfh_recov, per lane   256 x 296 and 256 x 513 bits  same                   hfh_ram_1r1w
 queue beats                 hfh_fanout            32 x 128 x 512 bits           8 x 128 x 512 bits     hfh_ram_1r1w
 queue descriptors           hfh_fanout            32 x 128 x 315 bits           8 x 128 x 315 bits     hfh_ram_1r1w
 queue items                 hfh_fanout            32 x 128 x 28 bits            8 x 128 x 28 bits      hfh_ram_1r1w
@@ -1397,7 +1611,9 @@ array ports channel_cfg_i, channel_profile_i and subscription_i, and are held in
 and distributed as arrays. At about 15 kbit in the full configuration they break the 4,096-bit rule.
 This is an open point of hfh_regs, not a settled rule. Moving them behind hfh_ram_1r1w needs a read
 port per consumer and a lookup stage in each reader, and is not done.
-The widths marked about are fixed by the RTL of units not built yet.
+The context fields of hfh_recov (4,544 bits at full size) are one flop array per field, the largest
+64 x 16 bits, because the response checks, the allocation and the deadline compare read every
+context in parallel.
 
 Budgets
 -------

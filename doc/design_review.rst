@@ -20,7 +20,7 @@ specification that state it.
      - One channel filled its port pair with 24-byte messages and A lost a packet. Each drained item needed a pipeline slot, but only 0.25 slots per cycle were free while new messages joined the run at 0.375, so the run grew until quota refusals broke recovery.
      - high
      - One event moves E across a whole run, and hfh_gap streams the drain list into free output cycles (Drain, Progress rules).
-     - gap_runs and top_drain_rate, not yet written
+     - gap_review (drain rate of a held run behind a port pair full of 24-byte messages), and gap_runs, not yet written
    * - D2
      - A run drained its last cell just before the next message at E was held as a new run. No gap emptied after that, so nothing started its drain and the channel hung.
      - high
@@ -50,7 +50,7 @@ specification that state it.
      - With the pool held by other channels, a raised reservation granted holds for which no cell was free.
      - high
      - The quota unit keeps the committed count and grants above a reservation only within it, and a raise is accepted only up to the total less that count (hfh_buf).
-     - buf_banks and top_quota_change, not yet written
+     - buf and gap_exhaust, both listed as known failing, and top_quota_change, not yet written
    * - D8
      - A reset after an AW and two of four W beats left the interconnect expecting two beats and holding responses, which then completed and retired new bursts.
      - high
@@ -75,7 +75,7 @@ specification that state it.
      - Holds and drains on both lanes needed eight link RAM accesses per cycle from a two-port macro.
      - high
      - The links are banked beside the cells with a write queue per bank, and each bank keeps its free cells in an index FIFO (hfh_buf).
-     - buf_banks, not yet written
+     - buf (both lanes writing and reading every cycle, listed as known failing)
    * - F1
      - A bit error in the session id or sequence number of a frame whose first messages were already released switched the channel to a false session or opened a gap to a false position, after which every real message was dropped.
      - high

@@ -498,9 +498,9 @@ each response flagged LAST and after each timeout, the block reads the gap's
 current range again and requests what is still missing, so a gap that has grown
 or shrunk is requested as it stands. The retry count is ``retries``, so a gap
 gets at most ``retries`` + 1 requests of one range. The count starts afresh for
-a new gap, and whenever some of the gap's positions were filled since the last
-request. A gap that closes frees its request context, and late responses to it
-are dropped.
+a new gap, and whenever the gap's range changed since the last request, because
+some of its positions were filled or it grew. A gap that closes frees its
+request context, and late responses to it are dropped.
 
 Recovered messages enter the lane as line R and are judged like other messages.
 Each one that is delivered increments RECOVERED.
@@ -541,6 +541,19 @@ old session is served normally meanwhile, and messages of the new id from
 either line are held as provisional messages of the new session. A message
 whose id is neither the old, the previous nor the new one is stale during this
 hold.
+
+A line can be behind the current session when it has not carried that session
+since it became current. A line has carried it once one of its packets of that
+id closed without error, or one of its heartbeats of that id was taken. When a
+channel synchronizes, only the line that synchronized it has carried the
+session, and after a change only the line that started it, until a packet of
+the new id from the other line closes. A packet or heartbeat of a new id from a
+line that is behind is stale, dropped and counted in STALE, and starts no
+session change. In ``A_ONLY`` and ``B_ONLY`` modes, and in ``AB`` mode while
+the other line is down, a line is never behind. Session ids have no order, so
+without this rule a channel that synchronized on the newer session while its
+other line still carried the older one would change back to the older session
+and then drop the newer one as stale.
 
 The change then runs in this order.
 
@@ -585,8 +598,10 @@ is the sum over channels of the larger of each channel's use and its
 reservation. A channel's holds are always granted up to ``reserve_cells``, and
 above it a hold of *k* cells is granted only while the committed count plus *k*
 is at most the total and the channel's use plus *k* is at most
-``reserve_cells`` + ``cap_cells``. A refused message is dropped and counted in
-REFUSED, and its position is left inside or at the tail of a gap, so it is
+``reserve_cells`` + ``cap_cells``. A freed cell counts for later holds from the
+second cycle after its free, and committed settings apply to holds from the
+second cycle after their commit event. A refused message is dropped and counted
+in REFUSED, and its position is left inside or at the tail of a gap, so it is
 recovered like any other loss. The buffer never stalls ingress.
 
 A message at E that fills the head gap of a channel that is not draining is
@@ -700,7 +715,9 @@ never less than -131,072, because one grant can serve more than the bucket
 holds. The guaranteed bucket holds at most 16 x ``MIN_RATE`` bytes and never
 more than 65,536. A ring whose queues are empty loses its deficit. A ring whose
 host space cannot take its next record is skipped in every class (see
-`Geometry and pointers`_), so a full ring never holds up the others. Guarantees are stated in record
+`Geometry and pointers`_), so a full ring never holds up the others. In the weighted class a ring
+is not skipped while its earlier records wait for the host bus, and its turn waits for them instead,
+so the weights and not the bus set the shares when the bus is the limit. Guarantees are stated in record
 bytes, and the sum of guarantees is limited by the rate rule of `Refused
 accesses`_. The request ring is served only while ``URGENT_RATE`` or its
 ``MIN_RATE`` is above 0.
@@ -935,9 +952,18 @@ Offset  Bytes  Content
 50      6      zero
 ======  =====  =========================================================================
 
-A request takes the lowest free context. Each context keeps an 8-bit
+A request takes the lowest free context. A context freed while a response frame
+for it is arriving is free again once that frame has ended. Each context keeps an 8-bit
 generation, reset to 0, that is incremented before each request it carries, so
 the first request of a context after reset carries generation 1.
+
+The credit is 24 bytes for each unit of the response buffer of the channel's
+lane that no other request holds, where a unit is one message descriptor and
+one 64-byte beat. Each lane buffer has 256 units, and 32 of them are kept for
+frames still on their way, so a credit lies between 2,112 bytes (2,064 for a
+snapshot, which keeps two units for its SNAP_BEGIN and SNAP_END records) and
+5,376 bytes. A request waits until its lane can give it that much. A server
+must split its answer into frames that stay within the credit.
 
 Recovery responses
 ------------------
@@ -959,7 +985,9 @@ Offset  Bytes  Content
 16      n      the packet, framed like the UDP payload of the channel
 ======  =====  ==========================================================================
 
-LAST marks the final frame of the response to one request. Bytes after the
+The start of frame time of a response frame, which its MESSAGE and
+SNAP_MESSAGE records carry, is ``time_i`` in the cycle in which its header beat
+is accepted. LAST marks the final frame of the response to one request. Bytes after the
 packet length are ignored. For the credit, a frame counts 16 + packet length
 bytes. A server answers a retransmission request from its first position on,
 splits the answer into frames that stay within the credit, and sets LAST on the
@@ -980,12 +1008,21 @@ Counter                        Condition
                                16 + packet length
 =============================  ============================================================
 
-``RESPONSE_ERROR`` can also end a frame whose first messages have been released,
-which then stand as with a MAC frame. Framing errors of response packets are
-counted in ``RESPONSE_SPLIT``, ``RESPONSE_COUNT`` and ``RESPONSE_OVERRUN``. The
-credit assumes messages of at least 24 bytes, and a response of shorter messages
-can end as ``RESPONSE_OVERRUN`` before it reaches its credit. Frames that are
-not dropped are counted in ``RESPONSES``. After reset the recovery stream
+The session id is compared on each message of the packet as framing releases it,
+with the session that the request named. A frame whose id differs loses every
+message and is counted once, at its first message. A frame that passed the
+earlier rows takes its bytes from the credit even when its session fails. Once
+sequencing has taken the last message of the frame flagged LAST, or the request
+has timed out, no credit is left, so further frames of that request are dropped
+as ``RESPONSE_CREDIT``. ``RESPONSE_ERROR`` can also end a frame whose first
+messages have been released, which then stand as with a MAC frame. A frame of a
+foreign session that also ends in error is counted under both rows. Framing
+errors of response packets are counted in ``RESPONSE_SPLIT``, ``RESPONSE_COUNT``
+and ``RESPONSE_OVERRUN``. The credit assumes messages of at least 24 bytes, and
+a response of shorter messages can end as ``RESPONSE_OVERRUN`` before it reaches
+its credit. A frame is counted in ``RESPONSES`` when its first message or
+heartbeat passes the session check, so a frame with no message, or one cut by
+framing before its first message, is not counted there. After reset the recovery stream
 discards beats up to and including the next ``tlast``.
 
 Registers

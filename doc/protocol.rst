@@ -54,7 +54,7 @@ The model starts in one of three environment modes.
      - may expire at any time
      - no error
 
-The server answers every request in the end. That also covers a lost answer, because an answer that comes after its context timed out is dropped. Timely runs also assume that the channel synchronizes before the lines straddle a session change, and they allow one heartbeat in mid-session so that a requested gap can grow.
+The server answers every request in the end. That also covers a lost answer, because an answer that comes after its context timed out is dropped. Timely runs allow one heartbeat in mid-session so that a requested gap can grow. The lines may straddle a session change at any point, also before the channel has synchronized.
 
 The model checks these properties:
 
@@ -68,7 +68,7 @@ The model checks these properties:
 * a corrupted session id never becomes current,
 * no state is a deadlock, and from every state the run can reach its end with both lines finished, no request, response, gap or hold left.
 
-The model leaves out line health and the A only and B only modes, packet mode, sequence wrap, buffer exhaustion and quota refusals, response credit and chunked requests, configuration commits, resets, and the records that wait while a channel drains. With one context it never reaches the rule for a second gap whose retries run out while a snapshot is outstanding, and with two gap slots and three messages it never reaches the gap limit. The combination of late responses with a damaged frame is not run, because its state count passes the time limit.
+The model leaves out line health and the A only and B only modes, and with them the exception of rule 13 for a line whose partner is down, packet mode, sequence wrap, buffer exhaustion and quota refusals, response credit and chunked requests, configuration commits, resets, and the records that wait while a channel drains. With one context it never reaches the rule for a second gap whose retries run out while a snapshot is outstanding, and with two gap slots and three messages it never reaches the gap limit. The combination of late responses with a damaged frame is not run, because its state count passes the time limit.
 
 Pipeline model
 --------------
@@ -124,16 +124,17 @@ Recovery and sessions:
 10. A snapshot replaces the range from E to its sequence q, where q is at least the last position requested. It removes the gaps inside that range, trims a gap that straddles q, drops held positions up to q, and sets E to q + 1 and H to at least q + 1. A channel has at most one snapshot outstanding, and a gap whose retries run out while another snapshot is outstanding is marked lost.
 11. Messages on line R are never provisional, since they lie below H of the epoch that requested them.
 12. A message released cut-through at E, or into an open gap, under a corrupted sequence number is taken at the false position, and the true message of that position is later dropped as a duplicate. The frame's error is counted, and the corruption is not repaired. This residual is the cost of cut-through and is outside the rule for provisional messages.
+13. A line that has not carried the current session since that session became current is lagging, and a packet or heartbeat of a new id on a lagging line is stale and starts no session change. A line has carried the session once one of its packets of that id closed without error or one of its heartbeats of that id was taken. At synchronization only the synchronizing line has carried it, and at a session change only the line that started the hold, until the other line's packet of the pending id closes. Ids have no order, so a line that never showed the current session may be behind it, and without the rule a channel that synchronized on the leading line's newer session changes to the lagging line's older one and then drops the newer one as stale. A line whose partner is down is never lagging, and that case still adopts whichever session reaches it first.
 
 Pipeline:
 
-13. The classify stage forwards, youngest first, from the events in the U and W stages and from the two write-backs of the previous two cycles, because the read is issued two cycles before classification and a read during a write returns old data.
-14. The quota is checked and charged in the C stage. hfh_gap takes the cell when it executes the command in the U stage, and a cell returns to the quota when its item leaves on the lane output.
-15. The fill bypass applies only while the channel is not draining. A message at E of a draining channel needs a cell and is refused without one.
-16. One hfh_gap command per event appends the message at E first and then the run behind the closed head gap.
-17. hfh_gap reports an empty drain list when its last item leaves on the lane output, not when that item is read from the list, and the report names that position. hfh_gap keeps one report per channel, and a newer report replaces one that has not yet entered the pipeline.
-18. The drain engine's output register yields to the pipeline's own output, and a paused drain keeps its register full.
-19. The arbiter's copy of E is written at write-back, so it may lag E but is never ahead, and it drops only true duplicates.
+14. The classify stage forwards, youngest first, from the events in the U and W stages and from the two write-backs of the previous two cycles, because the read is issued two cycles before classification and a read during a write returns old data.
+15. The quota is checked and charged in the C stage. hfh_gap takes the cell when it executes the command in the U stage, and a cell returns to the quota when its item leaves on the lane output.
+16. The fill bypass applies only while the channel is not draining. A message at E of a draining channel needs a cell and is refused without one.
+17. One hfh_gap command per event appends the message at E first and then the run behind the closed head gap.
+18. hfh_gap reports an empty drain list when its last item leaves on the lane output, not when that item is read from the list, and the report names that position. hfh_gap keeps one report per channel, and a newer report replaces one that has not yet entered the pipeline.
+19. The drain engine's output register yields to the pipeline's own output, and a paused drain keeps its register full.
+20. The arbiter's copy of E is written at write-back, so it may lag E but is never ahead, and it drops only true duplicates.
 
 Counterexamples
 ---------------
@@ -155,7 +156,7 @@ Each counterexample below becomes a directed test. The tests are not yet written
    * - Without the re-request of the current range, a requested gap grows by a heartbeat, the retries ask again for the stored range, and the gap falls back to a snapshot although the server would have answered.
      - snapshot although every response came inside the timeout
      - recov_grown_gap_rerequest
-   * - Without the orderly start assumption, line B synchronizes the channel on the newer session while line A still sends the older one. A's heartbeat starts a hold for the older session, the hold window expires, and B's next message of the newer session is dropped as stale.
+   * - Without rule 13, line B synchronizes the channel on the newer session while line A still sends the older one. A's heartbeat starts a hold for the older session, the hold window expires, and B's next message of the newer session is dropped as stale.
      - intact message of a closed session was neither delivered nor named
      - seq_start_across_session_change
    * - Without forwarding from the two previous write-backs, a duplicate whose read met the first copy's write-back sees the old E and is delivered again.
@@ -171,7 +172,7 @@ Each counterexample below becomes a directed test. The tests are not yet written
      - response ended and left its gap unchanged
      - recov_late_response_after_reuse
 
-With the two flag assertions removed, both pipeline copies go on to send a position out of order on the lane output, because a message at E is delivered directly ahead of the item still waiting. That was run by hand and is not part of the target. The fourth case is open. No rule in the plan keeps a channel that synchronizes across a session change from adopting the older session, so the timely runs assume an orderly start and the test is expected to fail until a rule is chosen. The last case was found while the model compared generations at the end of a response. The model now marks a response dead when its context issues a new request or is freed, acts on the end of a live response only, and asserts that a live response still matches its context's generation and epoch.
+With the two flag assertions removed, both pipeline copies go on to send a position out of order on the lane output, because a message at E is delivered directly ahead of the item still waiting. That was run by hand and is not part of the target. The fourth case led to rule 13, and the timely runs no longer assume that the channel synchronizes before its lines straddle a session change. The last case was found while the model compared generations at the end of a response. The model now marks a response dead when its context issues a new request or is freed, acts on the end of a live response only, and asserts that a live response still matches its context's generation and epoch.
 
 Results
 -------
@@ -187,9 +188,9 @@ Results
      - Verifier time
      - Result
    * - recovery
-     - 459,096
-     - 2,206,299
-     - 41 s
+     - 638,757
+     - 2,943,928
+     - 85 s
      - passed
    * - pipeline
      - 631,135
@@ -197,4 +198,4 @@ Results
      - 94 s
      - passed
 
-The whole target, with generation and compilation, took 2 min 48 s. ``make counterexample`` found all seven recorded counterexamples with one verifier thread in 3 min 3 s, most of it compilation. rumur comes from the Debian package of the same name.
+The recovery row is from ``make -C dv/model recovery`` after rule 13 was added, which took 1 min 48 s with generation and compilation. The pipeline row and the following figures are from the run before that change, which the change does not touch: the whole target took 2 min 48 s, and ``make counterexample`` found all seven recorded counterexamples with one verifier thread in 3 min 3 s, most of it compilation. After the change only the recovery counterexample of rule 13 (``counterexample-LagRule``) was run again, and it found its trace. rumur comes from the Debian package of the same name.

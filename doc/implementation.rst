@@ -1,0 +1,179 @@
+Hibbing-FH implementation
+=========================
+
+Hibbing-FH is implemented with the stock OpenROAD flow on the ASAP7 PDK at one 320 MHz core clock
+(clk_i, 3,125 ps). One flow configuration (syn/config.mk) and one constraint file
+(syn/constraints.sdc) serve every build. make synth synthesizes and times the full configuration
+(HFH_CFG_FULL). make pnr, which will lay out the reduced configuration of 16 channels, 4 rings and
+1,024 cells from the same files, needs the top module hfh and does not exist yet.
+
+Flow
+----
+
+The flow reads the file list rtl/hfh_full.f, including its +define+ and +incdir+ lines, with the
+slang front end, and adds the define HFH_MACROS, which makes the RAM wrappers tile their arrays
+with macros. The top module is DESIGN_NAME, and HFH_FILELIST selects another file list. The
+settings that differ from the platform's defaults are listed below.
+
+=========================  =========================================================
+Setting                    Value
+=========================  =========================================================
+SYNTH_HDL_FRONTEND         slang
+SYNTH_ARGS                 -noabc
+ADDER_MAP_FILE             empty
+CORNER                     WC
+CORNERS                    WC BC
+WC_LIB_FILES, BC_LIB_FILES the platform's NLDM libraries of the corner and the macros
+ADDITIONAL_LEFS, _LIBS     the eight macros that the wrappers can use
+GDS_ALLOW_EMPTY            fake.*, because the macros have no layout
+MACRO_PLACE_HALO           2 2
+=========================  =========================================================
+
+Until the top module exists, make synth synthesizes every top module that slang finds in the file
+list, except the wrappers, so today it runs hfh_rx_parse, hfh_frame, hfh_fanout, hfh_sched and
+hfh_ring one after the other. Once hfh exists it is the only top, and make synth times the whole
+block. A unit is synthesized once even where the top instantiates it several times (hfh_rx_parse
+four times, hfh_frame five times).
+
+Timing is analyzed by OpenROAD's static timing analysis on the synthesized netlist (syn/report.tcl),
+for setup at the WC corner (0.63 V, 100 C). Nothing is placed yet, so clocks are ideal and wires
+have no parasitics. Hold at the BC corner is reported too, but it means little before the clock
+tree is built. make synth and make synth-unit fail when synthesis or the analysis does not
+complete or when the worst setup slack is negative.
+
+=============================  ==============================================  ====================
+Target                         What it does                                    Reports
+=============================  ==============================================  ====================
+make synth                     every unit top of rtl/hfh_full.f, full size     build/synth/summary.txt
+make synth-unit UNIT=<module>  one module                                      build/synth/<module>/
+make synth-check               tiled wrappers against models of the macros     build/synth/check/
+=============================  ==============================================  ====================
+
+The folder of a unit holds these reports.
+
+=============  ====================================================================================
+File           Contents
+=============  ====================================================================================
+summary.txt    cells, macros, area, worst setup slack in total and per path class, failing endpoints
+failing.txt    the 200 worst failing endpoints with slack, logic depth, class, start and end point
+paths.txt      the worst path of every path group in full
+ports.txt      per port, the logic behind an input or in front of an output and its worst slack
+macros.txt     the macro and the tiling of every wrapper instance
+flow.log       the flow's output, with its own logs, reports and results under the same folder
+=============  ====================================================================================
+
+Logic depth counts the cells on a path after the launching register. ports.txt is what a path
+across two units is checked with while the top does not exist: the logic in front of the driving
+unit's output plus the logic behind the receiving unit's input plus the setup time must fit in
+3,125 ps.
+
+Memory macros
+-------------
+
+hfh_ram_1r1w and hfh_ram_sp hold the behavioral model by default, which every simulation, lint and
+elaboration build uses. With HFH_MACROS, which only syn/config.mk defines, a wrapper tiles its array
+with ASAP7 macros when the array holds more than 4,096 bits, which the flow refuses as a memory,
+and also above 2,048 bits when the macros take less area than flops would at about 0.4 um2 per
+bit. Every other array stays in flops. hfh_ram_1r1w tiles with the one-read one-write register
+files, and hfh_ram_sp with the single-port memories. Of the available sizes, the wrapper takes the
+macro whose tiling has the least footprint, counted with the 2 um placement halo. The upper
+address bits select a row of tiles, the lower bits the word within the tile, and the last column
+is padded with zeros to the macro width.
+
+==================  =======  ======  ===============
+Macro               Depth    Width   Wrapper
+==================  =======  ======  ===============
+fakeregfile_128x64  128      64      hfh_ram_1r1w
+fakeregfile_64x64   64       64      hfh_ram_1r1w
+fakeregfile_32x46   32       46      hfh_ram_1r1w
+fakeram7_256x256    256      256     hfh_ram_sp
+fakeram7_64x256     64       256     hfh_ram_sp
+fakeram7_128x64     128      64      hfh_ram_sp
+fakeram7_256x32     256      32      hfh_ram_sp
+fakeram7_2048x39    2,048    39      hfh_ram_sp
+==================  =======  ======  ===============
+
+The Liberty views give the read data a rising-edge arc from the read clock (218 ps) and every input
+a 50 ps setup time, so a read takes one cycle as in the behavioral model. Two behaviors are not in
+the Liberty views.
+
+- A read of the word being written returns the old word in the platform's Verilog views of the
+  fakeram family. hfh_ram_1r1w promises the same and relies on it, with no bypass.
+- The Verilog views leave the read data undefined after a cycle without a read, and a single-port
+  macro reads the old word while it writes. A tiled wrapper therefore keeps the last word read in
+  WIDTH flops and shows it until the next read, so the read data changes only on a read, as in the
+  behavioral model.
+
+The write mask of the register files is tied high. The platform's Verilog view of the register
+files has the pins of a single-port memory rather than those of its Liberty and LEF views, so
+syn/models holds models written from the Liberty pin lists, with the two behaviors above and
+undefined data after a cycle without a read. make synth-check runs tb_ram_tiles on these models.
+It tiles ten arrays that between them use every macro, split rows, padded columns and a depth that
+is not a multiple of the macro depth, checks the tiling each wrapper chose, and compares every read
+and every cycle without a read against a reference model, with reads during writes of the same
+word. It also checks that an 8 x 300 array stays in flops.
+
+The full configuration maps its arrays as follows (make synth, macros.txt of each unit).
+
+============  =============================================  ===========  ==================  =======  ======
+Unit          Array                                          Size         Macro               Tiles    Macros
+============  =============================================  ===========  ==================  =======  ======
+hfh_rx_parse  group table (u_group.u_table)                  64 x 220     fakeregfile_64x64   1 x 4    4
+hfh_frame     beat FIFO, two banks (u_beat_fifo)             64 x 513     fakeregfile_64x64   1 x 9    18
+hfh_frame     descriptor FIFO (u_desc_fifo)                  64 x 288     fakeregfile_64x64   1 x 5    5
+hfh_fanout    queue flits, 32 queues (u_data_ram)            128 x 512    fakeregfile_128x64  1 x 8    256
+hfh_fanout    queue entries, 32 queues (u_entry_ram)         128 x 315    fakeregfile_128x64  1 x 5    160
+hfh_fanout    queue items, 32 queues (u_info_ram)            128 x 28     fakeregfile_128x64  1 x 1    32
+hfh_fanout    contiguity state, two lanes (u_contiguity_ram) 64 x 1,312   fakeregfile_64x64   1 x 21   42
+hfh_ring      staging blocks, 16 banks (u_stage)             136 x 64     fakeregfile_128x64  2 x 1    32
+hfh_ring      write tracker (u_track.u_entries)              256 x 33     fakeregfile_128x64  2 x 1    2
+============  =============================================  ===========  ==================  =======  ======
+
+Constraints
+-----------
+
+The same constraints apply to a unit top and, later, to hfh. Every unit input comes from another
+unit, so the period of a path that crosses a unit port is split evenly between the two sides. A
+unit that meets its constraints then meets the period at the top for every path across its ports,
+as long as the unit on the other side meets its own. A path that passes straight from an input to
+an output is left with no time under this split and is always reported.
+
+=======================  ===================================  =====================================================================
+Constraint               Value                                Reason
+=======================  ===================================  =====================================================================
+clock core_clock         clk_i, 3,125 ps                      the 320 MHz core clock
+maximum input delay      1,560 ps on every data input         the logic in front of the port in the driving unit, half the period
+maximum output delay     1,560 ps on every output             the logic behind the port in the receiving unit, half the period
+minimum input delay      30 ps on every data input            the earliest change, which the driving unit's minimum output delay holds it to
+minimum output delay     -30 ps on every output               the output holds 30 ps after the edge, about the hold time of an ASAP7 flop at the BC corner
+driving cell             BUFx2_ASAP7_75t_R on data inputs     a realistic input slew
+rst_ni                   no input delay, so not timed         an unbuffered high-fanout net before placement, see below
+=======================  ===================================  =====================================================================
+
+Before placement only data pins are constrained and timed. rst_ni is a high-fanout net that has no
+buffer tree until placement, and the top synchronizes its release with hfh_reset_sync, so its
+recovery and removal checks belong to make pnr, after the reset tree is built. Without an input
+delay no path from rst_ni is timed, which also leaves untimed the few places where rst_ni feeds
+data logic (the write enables of the hfh_ring staging RAMs and s_tready_o of hfh_rx_parse). There
+is no other timing exception.
+
+Results
+-------
+
+Each row was measured by make synth-unit UNIT=<unit> (and by make synth, which runs the same target
+for every unit) on the full configuration. Area is the cell and macro area, without placement
+utilization. Slack is the worst setup slack at the WC corner, and a negative value is a failure.
+
+RESULTS_TABLE
+
+PATH_CLASS_TABLE
+
+Failing paths
+-------------
+
+FAILING_PATHS
+
+What was run
+------------
+
+RUN_STATUS
