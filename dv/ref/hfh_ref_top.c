@@ -134,6 +134,7 @@ struct top_event {
   long serial;
   int frame;
   int message;
+  int abort;
 };
 
 /* a message copy held by the model, by channel and position */
@@ -411,7 +412,9 @@ void hfh_top_channel(int channel, int enable, int profile, int arbitration, int 
   cfg->gap_window = gap_window;
 }
 
+/* the request ring carries no channel's records, so the model keeps data rings only */
 void hfh_top_subscribe(int ring, int channel, int urgent_kinds) {
+  if (ring < 0 || ring >= TOP_RINGS || channel < 0 || channel >= TOP_CHANNELS) return;
   top.cfg[channel].ring_mask |= 1u << ring;
   top.cfg[channel].urgent_kinds[ring] = (uint8_t)urgent_kinds;
 }
@@ -419,10 +422,14 @@ void hfh_top_subscribe(int ring, int channel, int urgent_kinds) {
 /* a subscription rewritten whole, as a write of RING_MASK does */
 void hfh_top_ring_mask(int channel, int mask) { top.cfg[channel].ring_mask = (uint32_t)mask & 0xffffu; }
 
-void hfh_top_ring(int ring, int enable) { top.ring_enabled[ring] = enable; }
+void hfh_top_ring(int ring, int enable) {
+  if (ring >= 0 && ring < TOP_RINGS) top.ring_enabled[ring] = enable;
+}
 
 /* a delivery drop in this ring is accepted when its GAP record names the missed range */
-void hfh_top_relaxed(int ring, int relaxed) { top.ring_relaxed[ring] = relaxed; }
+void hfh_top_relaxed(int ring, int relaxed) {
+  if (ring >= 0 && ring < TOP_RINGS) top.ring_relaxed[ring] = relaxed;
+}
 
 /* feed builder */
 
@@ -634,6 +641,22 @@ static void event_push(int frame, int message) {
   e->serial = top.serial++;
   e->frame = frame;
   e->message = message;
+  e->abort = 0;
+}
+
+/* the aborted descriptor of a packet cut after some of its messages were released */
+static void abort_push(int frame) {
+  struct top_frame *f = &top.frame[frame];
+  struct top_event *e;
+  top.event = (struct top_event *)top_grow(top.event, &top.event_capacity, top.events,
+                                           sizeof(*top.event));
+  e = &top.event[top.events++];
+  e->cycle = f->beat_cycle[(f->length - 1) / 16];
+  e->port = f->port;
+  e->serial = top.serial++;
+  e->frame = frame;
+  e->message = -1;
+  e->abort = 1;
 }
 
 /*
@@ -650,7 +673,6 @@ void hfh_top_frame_end(int frame, int mac_error, int status) {
     top.port_drops[port][HFH_REF_DROP_DISABLED]++;
     return;
   }
-  if (mac_error) top_fail("MAC errors are not modelled at the top level yet");
   {
     const uint8_t *ip = f->bytes + (f->payload_offset - 28);
     unsigned int address = ((unsigned)ip[16] << 24) | ((unsigned)ip[17] << 16) |
@@ -658,11 +680,27 @@ void hfh_top_frame_end(int frame, int mac_error, int status) {
     int udp_port = (ip[22] << 8) | ip[23];
     if (hfh_ref_group_command(port, HFH_REF_GROUP_LOOKUP, address, udp_port, 0, 0) !=
         HFH_REF_GROUP_OK) {
-      top.port_drops[port][HFH_REF_DROP_NO_GROUP]++;
+      top.port_drops[port][mac_error ? HFH_REF_DROP_MAC_ERROR : HFH_REF_DROP_NO_GROUP]++;
       return;
     }
     f->channel = hfh_ref_group_rsp_channel(port);
     f->line = hfh_ref_group_rsp_line(port);
+  }
+  if (mac_error) {
+    /*
+     * payload is forwarded as it arrives, so the messages that end before the payload beat
+     * holding the error stand, and the packet closes with an abort when there is one
+     */
+    const uint8_t *udp = f->bytes + (f->payload_offset - 8);
+    int payload = ((udp[4] << 8) | udp[5]) - 8;
+    int error_start = ((payload - 1) / 16) * 16;
+    int released = 0;
+    top.port_drops[port][HFH_REF_DROP_MAC_ERROR]++;
+    if (f->message[0].kind == KIND_HEARTBEAT) return;
+    while (released < f->messages && f->message[released].end < error_start) released++;
+    for (int m = 0; m < released; m++) event_push(frame, m);
+    if (released > 0) abort_push(frame);
+    return;
   }
   top.port_frames[port]++;
   f->accepted = 1;
@@ -1072,7 +1110,7 @@ static void process(long long now) {
     int channel = f->channel;
     struct top_channel_cfg *cfg = &top.cfg[channel];
     struct top_channel *c = &top.state[channel];
-    struct top_message *m = message_of(e->frame, e->message);
+    struct top_message *m;
     struct top_profile *p = &top.profile[cfg->profile];
     uint64_t session_low = 0;
     int session_high = 0;
@@ -1085,6 +1123,15 @@ static void process(long long now) {
       else
         session_high |= f->session[k] << (8 * (k - 8));
     }
+    if (e->abort) {
+      hfh_ref_seq_message(channel, e->port, f->line, HFH_REF_SEQ_ABORT, 0, 0, 0, 0, 0,
+                          (long long)session_low, session_high, (long long)f->sof_time, e->cycle,
+                          ((long long)e->frame << 16) | 0xffff);
+      take_items(channel, TOP_TIME(e->cycle));
+      if (top.shadow_on && cfg->enable) top_fail("an aborted packet is not modelled by the top-level rule");
+      continue;
+    }
+    m = message_of(e->frame, e->message);
     hfh_ref_seq_message(channel, e->port, f->line, m->kind, (long long)m->position, m->index,
                         m->length, m->first, m->last, (long long)session_low, session_high,
                         (long long)f->sof_time, e->cycle,
@@ -1352,6 +1399,12 @@ int hfh_top_check(long long now, int final) {
     for (int channel = 0; channel < TOP_CHANNELS; channel++) {
       if (top.shadow_on) top.errors += cross_check(ring, channel);
       if (compare_one(ring, channel) != 0) continue;
+      if (final) {
+        struct top_list *left = &top.expected[ring][channel];
+        while (list_front(left) && list_front(left)->kind == KIND_HEARTBEAT &&
+               list_front(left)->optional)
+          list_pop(left);
+      }
       if (final && list_size(&top.expected[ring][channel]) > 0) {
         if (top.ring_relaxed[ring]) {
           while (list_size(&top.expected[ring][channel]) > 0) list_pop(&top.expected[ring][channel]);
@@ -1374,7 +1427,8 @@ enum {
   STAT_RECOVERED = 4,
   STAT_LOST = 5,
   STAT_LINE_DOWN = 6,
-  STAT_REFUSED = 7
+  STAT_REFUSED = 7,
+  STAT_STALE = 8
 };
 
 long long hfh_top_stat(int channel, int which) {
@@ -1395,6 +1449,8 @@ long long hfh_top_stat(int channel, int which) {
       return hfh_ref_seq_counter(channel, HFH_REF_SEQ_LINE_DOWN);
     case STAT_REFUSED:
       return hfh_ref_seq_counter(channel, HFH_REF_SEQ_REFUSED);
+    case STAT_STALE:
+      return hfh_ref_seq_counter(channel, HFH_REF_SEQ_STALE);
     default:
       return 0;
   }
@@ -1419,11 +1475,13 @@ long long hfh_top_rule_stat(int channel, int which) {
   }
 }
 
-int hfh_top_synced(int channel) { return top.state[channel].synced; }
+int hfh_top_synced(int channel) { return (int)hfh_ref_seq_state(channel, HFH_REF_SEQ_SYNCED); }
 
-int hfh_top_epoch(int channel) { return top.state[channel].epoch; }
+int hfh_top_epoch(int channel) { return (int)hfh_ref_seq_state(channel, HFH_REF_SEQ_EPOCH); }
 
-long long hfh_top_expected_position(int channel) { return (long long)top.state[channel].expected; }
+long long hfh_top_expected_position(int channel) {
+  return hfh_ref_seq_state(channel, HFH_REF_SEQ_EXPECTED);
+}
 
 long long hfh_top_records_matched(int ring) { return top.records_matched[ring]; }
 

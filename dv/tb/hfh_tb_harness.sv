@@ -33,6 +33,8 @@ module hfh_tb_harness;
   localparam int ChannelMessages = 'h40;
   localparam int ChannelDupA = 'h44;
   localparam int ChannelDupB = 'h48;
+  localparam int ChannelStale = 'h50;
+  localparam int ChannelRefused = 'h54;
   localparam int ChannelGaps = 'h58;
   localparam int ChannelRecovered = 'h5c;
   localparam int ChannelLost = 'h60;
@@ -138,6 +140,7 @@ module hfh_tb_harness;
   hfh_tb_mac mac[Ports];
   hfh_tb_host host = new();
   hfh_tb_lite lite = new();
+  hfh_tb_stream_source recovery_source = null;
 
   longint cycle = 0;
   longint watchdog_limit = 200_000;
@@ -270,7 +273,11 @@ module hfh_tb_harness;
         end
       end
 
-      if (recovery_axis.tvalid && recovery_tready) recovery_axis <= '0;
+      if (recovery_source != null) begin
+        hfh_axis_t recovery_next;
+        recovery_source.step(recovery_tready, cycle, recovery_next);
+        recovery_axis <= recovery_next;
+      end else if (recovery_axis.tvalid && recovery_tready) recovery_axis <= '0;
       else if (recovery_beat_due) begin
         hfh_axis_t beat;
         beat = '0;
@@ -514,51 +521,53 @@ module hfh_tb_harness;
   endtask
 
   task automatic check_stats(input int channel);
-    stats_t seen;
-    logic [31:0] messages;
+    int offsets[9] = '{
+        ChannelMessages,
+        ChannelDupA,
+        ChannelDupB,
+        ChannelStale,
+        ChannelRefused,
+        ChannelGaps,
+        ChannelRecovered,
+        ChannelLost,
+        ChannelLineDown
+    };
+    int selectors[9] = '{
+        StatMessages,
+        StatDupA,
+        StatDupB,
+        StatStale,
+        StatRefused,
+        StatGaps,
+        StatRecovered,
+        StatLost,
+        StatLineDown
+    };
+    string names[9] = '{
+        "MESSAGES",
+        "DUP_A",
+        "DUP_B",
+        "STALE",
+        "REFUSED",
+        "GAPS",
+        "RECOVERED",
+        "LOST",
+        "LINE_DOWN"
+    };
+    string seen_text = "";
+    string want_text = "";
+    bit differs = 0;
     check_state(channel);
-    stats(channel, seen);
-    reg_read(channel_base(channel) + ChannelMessages, messages);
-    if (messages != 32'(hfh_top_stat(
-            channel, StatMessages
-        )) || seen.dup_a != 32'(hfh_top_stat(
-            channel, StatDupA
-        )) || seen.dup_b != 32'(hfh_top_stat(
-            channel, StatDupB
-        )) || seen.gaps != 32'(hfh_top_stat(
-            channel, StatGaps
-        )) || seen.recovered != 0 || seen.lost != 32'(hfh_top_stat(
-            channel, StatLost
-        )) || seen.line_down != 0)
-      fail($sformatf(
-           {
-             "stats(ch=%0d) messages %0d dup_a %0d dup_b %0d gaps %0d recovered %0d lost %0d ",
-             "line_down %0d, expected %0d %0d %0d %0d 0 %0d 0"
-           },
-           channel,
-           messages,
-           seen.dup_a,
-           seen.dup_b,
-           seen.gaps,
-           seen.recovered,
-           seen.lost,
-           seen.line_down,
-           hfh_top_stat(
-               channel, StatMessages
-           ),
-           hfh_top_stat(
-               channel, StatDupA
-           ),
-           hfh_top_stat(
-               channel, StatDupB
-           ),
-           hfh_top_stat(
-               channel, StatGaps
-           ),
-           hfh_top_stat(
-               channel, StatLost
-           )
-           ));
+    for (int i = 0; i < 9; i++) begin
+      logic [31:0] value;
+      logic [31:0] want;
+      reg_read(channel_base(channel) + offsets[i], value);
+      want = 32'(hfh_top_stat(channel, selectors[i]));
+      if (value != want) differs = 1;
+      seen_text = {seen_text, $sformatf(" %s %0d", names[i], value)};
+      want_text = {want_text, $sformatf(" %0d", want)};
+    end
+    if (differs) fail($sformatf("stats(ch=%0d)%s, expected%s", channel, seen_text, want_text));
   endtask
 
   // at rest a channel holds nothing, both lines are up and no gap is open

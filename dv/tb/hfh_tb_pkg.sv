@@ -23,6 +23,8 @@ package hfh_tb_pkg;
   localparam int StatRecovered = 4;
   localparam int StatLost = 5;
   localparam int StatLineDown = 6;
+  localparam int StatRefused = 7;
+  localparam int StatStale = 8;
 
   localparam int FrameNormal = 0;
   localparam int FrameDiscarded = 1;
@@ -50,6 +52,16 @@ package hfh_tb_pkg;
     logic [31:0] lost;
     logic [31:0] line_down;
   } stats_t;
+
+  // hooks for a test's own recovery source and record checker
+  virtual class hfh_tb_stream_source;
+    pure virtual function void step(input bit tready, input longint cycle, output hfh_axis_t next);
+  endclass
+
+  virtual class hfh_tb_record_tap;
+    pure virtual function void record(input int ring, input int unsigned offset,
+                                      input longint aw_cycle, input logic [63:0] words[$]);
+  endclass
 
   // MAC model, one per port
   typedef struct {
@@ -332,6 +344,7 @@ package hfh_tb_pkg;
     bit consumer_stopped[HostRings];
     int fail_data[HostRings];
     int fail_writeback[HostRings];
+    hfh_tb_record_tap tap = null;
 
     // rings
     bit configured[HostRings];
@@ -788,12 +801,21 @@ package hfh_tb_pkg;
       for (int i = length; i < bytes; i++)
       if (image[ring][offset+i] != 0)
         fail($sformatf("ring %0d record at %0d has padding byte %0d set", ring, offset, i));
-      hfh_top_record_begin(ring, offset, aw_word_cycle[ring][offset/8], time_of(
-                           aw_word_cycle[ring][offset/8]));
-      for (int w = 0; w < bytes / 8; w++) hfh_top_record_word(word_at(ring, offset + 8 * w));
-      status = hfh_top_record_end();
-      if (status != 0)
-        fail($sformatf("ring %0d record at %0d names channel %0d", ring, offset, header[39:32]));
+      if (tap != null) begin
+        logic [63:0] words[$];
+        for (int w = 0; w < bytes / 8; w++) words.push_back(word_at(ring, offset + 8 * w));
+        tap.record(ring, offset, aw_word_cycle[ring][offset/8], words);
+      end
+      // a test with its own checker keeps the records from the reference model, which holds
+      // data rings only
+      if (tap == null && ring != RequestRing) begin
+        hfh_top_record_begin(ring, offset, aw_word_cycle[ring][offset/8], time_of(
+                             aw_word_cycle[ring][offset/8]));
+        for (int w = 0; w < bytes / 8; w++) hfh_top_record_word(word_at(ring, offset + 8 * w));
+        status = hfh_top_record_end();
+        if (status != 0)
+          fail($sformatf("ring %0d record at %0d names channel %0d", ring, offset, header[39:32]));
+      end
       for (int unsigned i = offset; i < offset + bytes; i++) state[ring][i] = Free;
       records_read[ring]++;
       record_bytes_read[ring] += bytes;

@@ -1,7 +1,9 @@
 -f rtl/hfh.f
 dv/tb/hfh_tb_ref_pkg.sv
 dv/tb/hfh_tb_pkg.sv
+dv/tb/hfh_tb_recov_pkg.sv
 dv/tb/hfh_tb_harness.sv
+dv/tb/hfh_tb_recov.sv
 dv/top/tb_top.sv
 dv/ref/hfh_ref_top.c
 dv/ref/hfh_ref_seq.c

@@ -1,0 +1,846 @@
+module tb_buf;
+
+  import hfh_pkg::*;
+
+  localparam hfh_cfg_t CFG = HFH_CFG;
+  localparam int NumLanes = CFG.num_lanes;
+  localparam int NumChannels = CFG.num_channels;
+  localparam int NumCells = CFG.num_cells;
+  localparam int NumBanks = CFG.num_banks;
+  localparam int BankBits = $clog2(NumBanks);
+  localparam int NumChains = 4;
+  localparam int DrainChain = 0;
+  localparam int ReadWaitLimit = 16;
+  localparam longint WatchdogCycles = 600_000;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic                         cell_write_valid[   NumLanes];
+  hfh_cell_write_t              cell_write      [   NumLanes];
+  logic             [CellW-1:0] cell_write_cell [   NumLanes];
+  logic                         link_write_valid[   NumLanes];
+  hfh_link_write_t              link_write      [   NumLanes];
+  logic                         cell_read_valid [   NumLanes];
+  logic             [CellW-1:0] cell_read_cell  [   NumLanes];
+  logic                         cell_read_ready [   NumLanes];
+  logic             [CellW-1:0] cell_link       [   NumLanes];
+  logic                         cell_data_valid [   NumLanes];
+  hfh_cell_t                    cell_data       [   NumLanes];
+  logic                         cell_free_valid [   NumLanes];
+  hfh_cell_free_t               cell_free       [   NumLanes];
+  logic                         quota_valid     [   NumLanes];
+  hfh_quota_req_t               quota           [   NumLanes];
+  logic                         quota_grant     [   NumLanes];
+  hfh_channel_cfg_t             channel_cfg     [NumChannels];
+  logic             [  CellW:0] committed_cells;
+  logic             [  CellW:0] channel_cells   [NumChannels];
+
+  hfh_buf #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cell_write_valid_i(cell_write_valid),
+      .cell_write_i      (cell_write),
+      .cell_write_cell_o (cell_write_cell),
+      .link_write_valid_i(link_write_valid),
+      .link_write_i      (link_write),
+      .cell_read_valid_i (cell_read_valid),
+      .cell_read_cell_i  (cell_read_cell),
+      .cell_read_ready_o (cell_read_ready),
+      .cell_link_o       (cell_link),
+      .cell_data_valid_o (cell_data_valid),
+      .cell_data_o       (cell_data),
+      .cell_free_valid_i (cell_free_valid),
+      .cell_free_i       (cell_free),
+      .quota_valid_i     (quota_valid),
+      .quota_i           (quota),
+      .quota_grant_o     (quota_grant),
+      .channel_cfg_i     (channel_cfg),
+      .committed_cells_o (committed_cells),
+      .channel_cells_o   (channel_cells)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  longint cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: cycle watchdog at %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  function automatic void fail(input string message);
+    $display("TEST FAILED: cycle %0d: %s", cycle, message);
+    $fatal(1);
+  endfunction
+
+  function automatic int larger(input int a, input int b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic int smaller(input int a, input int b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic int lane_of(input int channel);
+    return channel % NumLanes;
+  endfunction
+
+  function automatic int bank_of(input int address);
+    return address % NumBanks;
+  endfunction
+
+  // quota state of each channel
+  int use_count[NumChannels];
+  int reserve_now[NumChannels];
+  int cap_now[NumChannels];
+  int reserve_goal[NumChannels];
+  int cap_goal[NumChannels];
+  int committed;
+
+  // cells handed out and not yet freed
+  typedef struct {
+    int channel;
+    hfh_cell_t content;
+    int link;
+    longint link_step;
+  } cell_t;
+
+  cell_t held[int];
+
+  // granted holds waiting for their writes
+  typedef struct {
+    int channel;
+    int left;
+    int chain;
+  } hold_t;
+
+  hold_t holds[NumLanes][$];
+  int chain_holds[NumLanes][NumChains];
+  int chains[NumLanes][NumChains][$];
+
+  // reads in flight
+  typedef struct {
+    int address;
+    longint step_taken;
+    int link;
+    bit link_known;
+  } read_t;
+
+  read_t reads[NumLanes][$];
+  bit read_held[NumLanes];
+  int read_held_address[NumLanes];
+  int read_wait[NumLanes];
+
+  longint step_count = 0;
+  bit trace = 0;
+
+  // stimulus knobs
+  int hold_percent = 40;
+  int commit_percent = 3;
+  int shadow_percent = 2;
+  int write_percent = 90;
+  int read_percent = 70;
+  int join_percent = 5;
+  int largest_hold = 6;
+  int reserve_limit = 600;
+  int cap_limit = 3000;
+  bit holds_on = 1;
+  bit reads_on = 1;
+  bit joins_on = 1;
+  bit commits_on = 1;
+
+  // forced quota requests for the directed cases, -1 when idle
+  int force_channel[NumLanes];
+  int force_cells[NumLanes];
+  bit force_commit[NumLanes];
+
+  // what the random traffic reached
+  int grants = 0;
+  int refused_cap = 0;
+  int refused_total = 0;
+  int raises_clipped = 0;
+  int lowered_followed = 0;
+  int bank_conflicts = 0;
+  int read_holdoffs = 0;
+  int link_checks = 0;
+  int data_checks = 0;
+  int joins = 0;
+  int shadow_only = 0;
+  int last_cell_race = 0;
+  int expect_grant[NumLanes];
+
+  function automatic hfh_cell_t random_content();
+    hfh_cell_t content;
+    for (int w = 0; w < BeatW / 32; w++) content.data[w*32+:32] = $urandom;
+    content.desc.line = hfh_line_e'($urandom_range(0, 2));
+    content.desc.timestamp = {$urandom, $urandom};
+    content.desc.length = LengthW'($urandom);
+    content.desc.index = IndexW'($urandom);
+    content.desc.first_in_packet = 1'($urandom);
+    content.desc.last_in_packet = 1'($urandom);
+    content.desc.packet_flits = PacketFlitsW'($urandom);
+    return content;
+  endfunction
+
+  function automatic void clear_inputs();
+    for (int l = 0; l < NumLanes; l++) begin
+      cell_write_valid[l] = 1'b0;
+      cell_write[l] = '0;
+      link_write_valid[l] = 1'b0;
+      link_write[l] = '0;
+      cell_read_valid[l] = 1'b0;
+      cell_read_cell[l] = '0;
+      cell_free_valid[l] = 1'b0;
+      cell_free[l] = '0;
+      quota_valid[l] = 1'b0;
+      quota[l] = '0;
+    end
+  endfunction
+
+  function automatic void clear_model();
+    for (int c = 0; c < NumChannels; c++) begin
+      use_count[c] = 0;
+      reserve_now[c] = 0;
+      cap_now[c] = 0;
+      reserve_goal[c] = 0;
+      cap_goal[c] = 0;
+    end
+    committed = 0;
+    show_counts();
+    held.delete();
+    for (int l = 0; l < NumLanes; l++) begin
+      holds[l].delete();
+      reads[l].delete();
+      read_held[l] = 0;
+      read_wait[l] = 0;
+      force_channel[l] = -1;
+      for (int k = 0; k < NumChains; k++) begin
+        chains[l][k].delete();
+        chain_holds[l][k] = 0;
+      end
+    end
+  endfunction
+
+  function automatic int random_channel(input int lane);
+    return lane + NumLanes * $urandom_range(0, NumChannels / NumLanes - 1);
+  endfunction
+
+  // the count outputs pass a register after the counts, so they show the model one edge late
+  int shown_use[NumChannels];
+  int shown_committed;
+
+  function automatic void check_counts();
+    int sum = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (int'(channel_cells[c]) != shown_use[c])
+        fail($sformatf("channel %0d uses %0d cells, model %0d", c, channel_cells[c], shown_use[c]));
+      if (use_count[c] > reserve_now[c] + cap_now[c])
+        fail($sformatf("model channel %0d above reserve plus cap", c));
+      sum += larger(use_count[c], reserve_now[c]);
+    end
+    if (sum != committed) fail("model committed count lost track");
+    if (committed > NumCells) fail("model committed count above the total");
+    if (int'(committed_cells) != shown_committed)
+      fail($sformatf("committed count %0d, model %0d", committed_cells, shown_committed));
+  endfunction
+
+  function automatic void show_counts();
+    for (int c = 0; c < NumChannels; c++) shown_use[c] = use_count[c];
+    shown_committed = committed;
+  endfunction
+
+  // one cycle: drive after the falling edge, check before the rising edge, then update the model
+  task automatic step();
+    bit hold_asked[NumLanes];
+    bit commit_asked[NumLanes];
+    int asked_channel[NumLanes];
+    int asked_cells[NumLanes];
+    int new_reserve[NumLanes];
+    int new_cap[NumLanes];
+    bit granted[NumLanes];
+    int running;
+    bit freeing[NumLanes];
+    int free_address[NumLanes];
+    int write_chain[NumLanes];
+    int joined_chain[NumLanes];
+    bit read_taken[NumLanes];
+
+    @(negedge clk);
+    check_counts();
+    clear_inputs();
+
+    // frees of the data returning now
+    for (int l = 0; l < NumLanes; l++) begin
+      freeing[l] = reads[l].size() != 0 && reads[l][0].step_taken == step_count - 2;
+      if (freeing[l]) begin
+        free_address[l] = reads[l][0].address;
+        cell_free_valid[l] = 1'b1;
+        cell_free[l].address = CellW'(free_address[l]);
+        cell_free[l].channel = ChannelW'(held[free_address[l]].channel);
+      end
+    end
+
+    // quota requests
+    for (int l = 0; l < NumLanes; l++) begin
+      hold_asked[l]   = 0;
+      commit_asked[l] = 0;
+      if (force_channel[l] >= 0) begin
+        asked_channel[l] = force_channel[l];
+        if (force_commit[l]) commit_asked[l] = 1;
+        else begin
+          hold_asked[l]  = 1;
+          asked_cells[l] = force_cells[l];
+        end
+      end else if (commits_on && $urandom_range(0, 99) < commit_percent) begin
+        asked_channel[l] = random_channel(l);
+        commit_asked[l] = 1;
+        channel_cfg[asked_channel[l]].reserve_cells = (CellW + 1)
+            '($urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, reserve_limit));
+        channel_cfg[asked_channel[l]].cap_cells = (CellW + 1)
+            '($urandom_range(0, 5) == 0 ? NumCells : $urandom_range(0, cap_limit));
+      end else if (holds_on && $urandom_range(0, 99) < hold_percent) begin
+        asked_channel[l] = random_channel(l);
+        hold_asked[l] = 1;
+        asked_cells[l] = $urandom_range(0, 15) == 0 ? $urandom_range(1, 24) :
+            $urandom_range(1, largest_hold);
+      end
+      if (hold_asked[l] || commit_asked[l]) begin
+        quota_valid[l] = 1'b1;
+        quota[l].channel = ChannelW'(asked_channel[l]);
+        quota[l].op = commit_asked[l] ? QUOTA_COMMIT : QUOTA_HOLD;
+        quota[l].cells = hold_asked[l] ? (CellW + 1)'(asked_cells[l]) : '0;
+      end
+    end
+
+    // settings written without a commit must not reach the quota
+    if (commits_on && $urandom_range(0, 99) < shadow_percent) begin
+      int channel = $urandom_range(0, NumChannels - 1);
+      if (!((commit_asked[0] && asked_channel[0] == channel) ||
+            (commit_asked[1] && asked_channel[1] == channel))) begin
+        channel_cfg[channel].reserve_cells = (CellW + 1)'($urandom_range(0, reserve_limit));
+        channel_cfg[channel].cap_cells = (CellW + 1)'($urandom_range(0, cap_limit));
+        shadow_only++;
+      end
+    end
+
+    // one cell write per lane, behind the tail of its chain
+    for (int l = 0; l < NumLanes; l++) begin
+      write_chain[l] = -1;
+      if (holds[l].size() != 0 && $urandom_range(0, 99) < write_percent) begin
+        int chain = holds[l][0].chain;
+        write_chain[l] = chain;
+        cell_write_valid[l] = 1'b1;
+        cell_write[l].content = random_content();
+        cell_write[l].link_valid = chains[l][chain].size() != 0;
+        if (chains[l][chain].size() != 0) cell_write[l].link_address = CellW'(chains[l][chain][$]);
+      end
+    end
+
+    // a finished chain joins the drain chain with a link write
+    for (int l = 0; l < NumLanes; l++) begin
+      joined_chain[l] = -1;
+      if (joins_on && $urandom_range(0, 99) < join_percent) begin
+        int chain = $urandom_range(1, NumChains - 1);
+        if (chain != write_chain[l] && chain_holds[l][chain] == 0 &&
+            chains[l][chain].size() != 0) begin
+          joined_chain[l] = chain;
+          if (chains[l][DrainChain].size() != 0) begin
+            link_write_valid[l] = 1'b1;
+            link_write[l].address = CellW'(chains[l][DrainChain][$]);
+            link_write[l].next = CellW'(chains[l][chain][0]);
+          end
+        end
+      end
+    end
+
+    // reads from the head of the drain chain, held until taken
+    for (int l = 0; l < NumLanes; l++) begin
+      if (!read_held[l] && reads_on && chains[l][DrainChain].size() != 0 && $urandom_range(
+              0, 99
+          ) < read_percent) begin
+        read_held[l] = 1;
+        read_held_address[l] = chains[l][DrainChain].pop_front();
+        read_wait[l] = 0;
+      end
+      if (read_held[l]) begin
+        cell_read_valid[l] = 1'b1;
+        cell_read_cell[l]  = CellW'(read_held_address[l]);
+      end
+    end
+
+    #1;
+    if (trace)
+      for (int l = 0; l < NumLanes; l++)
+        if (quota_valid[l])
+          $display(
+              "step %0d lane %0d op %0d channel %0d cells %0d cfg %0d/%0d grant %b C %0d model %0d/%0d use %0d",
+              step_count,
+              l,
+              quota[l].op,
+              quota[l].channel,
+              quota[l].cells,
+              channel_cfg[quota[l].channel].reserve_cells,
+              channel_cfg[quota[l].channel].cap_cells,
+              quota_grant[l],
+              committed_cells,
+              committed,
+              shown_committed,
+              use_count[quota[l].channel]
+          );
+
+    // quota answers, lane 0 first and lane 1 after its effect
+    running = committed;
+    for (int l = 0; l < NumLanes; l++) begin
+      granted[l] = 0;
+      expect_grant[l] = -1;
+      if (hold_asked[l]) begin
+        int c = asked_channel[l];
+        int wanted = use_count[c] + asked_cells[l];
+        int growth = larger(wanted, reserve_now[c]) - larger(use_count[c], reserve_now[c]);
+        if (wanted <= reserve_now[c]) granted[l] = 1;
+        else if (wanted > reserve_now[c] + cap_now[c]) refused_cap++;
+        else if (running + growth > NumCells) refused_total++;
+        else granted[l] = 1;
+        expect_grant[l] = granted[l];
+        if (quota_grant[l] !== granted[l]) begin
+          $display("committed at the edge %0d, lane 0 hold %b commit %b channel %0d cells %0d",
+                   committed, hold_asked[0], commit_asked[0], asked_channel[0], asked_cells[0]);
+          if (commit_asked[0])
+            $display(
+                "lane 0 commit: reserve %0d to goal %0d, use %0d",
+                reserve_now[asked_channel[0]],
+                channel_cfg[asked_channel[0]].reserve_cells,
+                use_count[asked_channel[0]]
+            );
+          fail($sformatf(
+               "lane %0d hold of %0d cells for channel %0d: grant %b, model %b (use %0d, reserve %0d, cap %0d, committed %0d)",
+               l,
+               asked_cells[l],
+               c,
+               quota_grant[l],
+               granted[l],
+               use_count[c],
+               reserve_now[c],
+               cap_now[c],
+               running
+               ));
+        end
+        if (granted[l]) running += growth;
+      end
+      if (commit_asked[l]) begin
+        int c = asked_channel[l];
+        int goal_reserve = int'(channel_cfg[c].reserve_cells);
+        int goal_cap = int'(channel_cfg[c].cap_cells);
+        if (quota_grant[l] !== 1'b1) fail($sformatf("lane %0d commit was refused", l));
+        if (goal_reserve > reserve_now[c]) begin
+          new_reserve[l] =
+              smaller(goal_reserve, larger(use_count[c], reserve_now[c]) + NumCells - running);
+          if (new_reserve[l] < goal_reserve) raises_clipped++;
+        end else begin
+          new_reserve[l] = larger(goal_reserve, smaller(reserve_now[c], use_count[c]));
+        end
+        if (goal_cap > cap_now[c]) new_cap[l] = goal_cap;
+        else new_cap[l] = larger(goal_cap, smaller(cap_now[c], use_count[c] - new_reserve[l]));
+        running += larger(use_count[c], new_reserve[l]) - larger(use_count[c], reserve_now[c]);
+      end
+    end
+
+    // cells handed to the writes
+    for (int l = 0; l < NumLanes; l++) begin
+      if (cell_write_valid[l]) begin
+        int address = int'(cell_write_cell[l]);
+        if ($isunknown(cell_write_cell[l]) || address >= NumCells)
+          fail($sformatf("lane %0d was handed cell %0d", l, cell_write_cell[l]));
+        if (held.exists(address))
+          fail($sformatf("lane %0d was handed cell %0d, which is held", l, address));
+      end
+    end
+    if (cell_write_valid[0] && cell_write_valid[1] && cell_write_cell[0] == cell_write_cell[1])
+      fail($sformatf("both lanes were handed cell %0d", cell_write_cell[0]));
+
+    // read arbitration between the lanes
+    for (int l = 0; l < NumLanes; l++) begin
+      read_taken[l] = cell_read_valid[l] && cell_read_ready[l] === 1'b1;
+      if (cell_read_valid[l] && !read_taken[l]) begin
+        read_holdoffs++;
+        read_wait[l]++;
+        if (read_wait[l] > ReadWaitLimit)
+          fail($sformatf(
+               "lane %0d read of cell %0d waited %0d cycles", l, read_held_address[l], read_wait[l]
+               ));
+      end
+    end
+    if (cell_read_valid[0] && cell_read_valid[1] && bank_of(
+            read_held_address[0]
+        ) == bank_of(
+            read_held_address[1]
+        )) begin
+      bank_conflicts++;
+      if (read_taken[0] && read_taken[1]) fail("both lanes read one bank in one cycle");
+      if (!read_taken[0] && !read_taken[1] && read_wait[0] > 1 && read_wait[1] > 1)
+        fail("neither lane's read of one bank was taken twice in a row");
+    end
+
+    // links one cycle and data two cycles after the read
+    for (int l = 0; l < NumLanes; l++) begin
+      foreach (reads[l][r]) begin
+        if (reads[l][r].step_taken == step_count - 1 && reads[l][r].link_known) begin
+          link_checks++;
+          if (int'(cell_link[l]) != reads[l][r].link)
+            fail($sformatf(
+                 "lane %0d link of cell %0d is %0d, model %0d",
+                 l,
+                 reads[l][r].address,
+                 cell_link[l],
+                 reads[l][r].link
+                 ));
+        end
+      end
+      if (freeing[l]) begin
+        data_checks++;
+        if (cell_data_valid[l] !== 1'b1)
+          fail($sformatf("lane %0d data of cell %0d did not return", l, free_address[l]));
+        if (cell_data[l] !== held[free_address[l]].content)
+          fail($sformatf(
+               "lane %0d data of cell %0d differs from what was written", l, free_address[l]));
+      end else if (cell_data_valid[l] !== 1'b0) begin
+        fail($sformatf("lane %0d data valid without a read", l));
+      end
+    end
+
+    @(posedge clk);
+    show_counts();
+
+    // model update at the edge
+    for (int l = 0; l < NumLanes; l++) begin
+      if (hold_asked[l] && granted[l]) begin
+        int chain = $urandom_range(0, NumChains - 1);
+        use_count[asked_channel[l]] += asked_cells[l];
+        holds[l].push_back('{channel: asked_channel[l], left: asked_cells[l], chain: chain});
+        chain_holds[l][chain]++;
+        grants++;
+      end
+      if (commit_asked[l]) begin
+        int c = asked_channel[l];
+        reserve_now[c] = new_reserve[l];
+        cap_now[c] = new_cap[l];
+        reserve_goal[c] = int'(channel_cfg[c].reserve_cells);
+        cap_goal[c] = int'(channel_cfg[c].cap_cells);
+      end
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      if (freeing[l]) begin
+        use_count[held[free_address[l]].channel]--;
+        held.delete(free_address[l]);
+        void'(reads[l].pop_front());
+      end
+    end
+
+    // lowered settings follow the use down to their goals
+    for (int c = 0; c < NumChannels; c++) begin
+      if (reserve_now[c] > reserve_goal[c]) begin
+        int next = larger(reserve_goal[c], smaller(reserve_now[c], use_count[c]));
+        if (next != reserve_now[c]) lowered_followed++;
+        reserve_now[c] = next;
+      end
+      if (cap_now[c] > cap_goal[c]) begin
+        int next = larger(cap_goal[c], smaller(cap_now[c], use_count[c] - reserve_now[c]));
+        if (next != cap_now[c]) lowered_followed++;
+        cap_now[c] = next;
+      end
+    end
+    committed = 0;
+    for (int c = 0; c < NumChannels; c++) committed += larger(use_count[c], reserve_now[c]);
+
+    for (int l = 0; l < NumLanes; l++) begin
+      if (read_taken[l]) begin
+        read_t read;
+        read.address = read_held_address[l];
+        read.step_taken = step_count;
+        read.link = held[read.address].link;
+        read.link_known = read.link >= 0 && held[read.address].link_step < step_count;
+        reads[l].push_back(read);
+        read_held[l] = 0;
+      end
+    end
+
+    for (int l = 0; l < NumLanes; l++) begin
+      if (cell_write_valid[l]) begin
+        int address = int'(cell_write_cell[l]);
+        int chain = write_chain[l];
+        held[address] = '{
+            channel: holds[l][0].channel,
+            content: cell_write[l].content,
+            link: -1,
+            link_step: 0
+        };
+        if (cell_write[l].link_valid) begin
+          held[int'(cell_write[l].link_address)].link = address;
+          held[int'(cell_write[l].link_address)].link_step = step_count;
+        end
+        chains[l][chain].push_back(address);
+        holds[l][0].left--;
+        if (holds[l][0].left == 0) begin
+          chain_holds[l][chain]--;
+          void'(holds[l].pop_front());
+        end
+      end
+      if (joined_chain[l] >= 0) begin
+        if (link_write_valid[l]) begin
+          held[int'(link_write[l].address)].link = int'(link_write[l].next);
+          held[int'(link_write[l].address)].link_step = step_count;
+        end
+        while (chains[l][joined_chain[l]].size() != 0)
+        chains[l][DrainChain].push_back(chains[l][joined_chain[l]].pop_front());
+        joins++;
+      end
+    end
+
+    step_count++;
+  endtask
+
+  function automatic bit writes_pending();
+    for (int l = 0; l < NumLanes; l++) if (holds[l].size() != 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic int cells_in_chains();
+    int sum = 0;
+    for (int l = 0; l < NumLanes; l++)
+    for (int k = 0; k < NumChains; k++) sum += chains[l][k].size();
+    return sum;
+  endfunction
+
+  // every chain joins the drain chain and every cell is read and freed
+  task automatic drain_all();
+    holds_on = 0;
+    commits_on = 0;
+    write_percent = 100;
+    read_percent = 100;
+    reads_on = 1;
+    while (writes_pending()) step();
+    for (int l = 0; l < NumLanes; l++) begin
+      for (int k = 1; k < NumChains; k++) begin
+        if (chains[l][k].size() != 0) begin
+          join_percent = 100;
+          while (chains[l][k].size() != 0) step();
+        end
+      end
+    end
+    while (held.num() != 0 || read_held[0] || read_held[1]) step();
+    repeat (3) step();
+    join_percent = 5;
+  endtask
+
+  // commit a reserve and cap on every channel
+  task automatic commit_all(input int reserve, input int cap);
+    for (int c = 0; c < NumChannels; c++) begin
+      channel_cfg[c].reserve_cells = (CellW + 1)'(reserve);
+      channel_cfg[c].cap_cells = (CellW + 1)'(cap);
+    end
+    for (int c = 0; c < NumChannels; c += NumLanes) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        force_channel[l] = c + l;
+        force_commit[l]  = 1;
+      end
+      step();
+    end
+    for (int l = 0; l < NumLanes; l++) force_channel[l] = -1;
+  endtask
+
+  // fill the pool to the total and check that every cell was handed out once
+  task automatic fill_pool(input int last_lane);
+    int spread = 0;
+    holds_on = 0;
+    commits_on = 0;
+    reads_on = 0;
+    joins_on = 0;
+    write_percent = 100;
+    while (committed < NumCells - 8) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        force_channel[l] = l + NumLanes * (spread % (NumChannels / NumLanes));
+        force_commit[l]  = 0;
+        force_cells[l]   = smaller(4, (NumCells - 8 - committed) / 2);
+        if (force_cells[l] < 1) force_cells[l] = 1;
+      end
+      spread++;
+      step();
+    end
+    for (int l = 0; l < NumLanes; l++) force_channel[l] = -1;
+    while (committed < NumCells - 1) begin
+      force_channel[0] = 0;
+      force_cells[0]   = 1;
+      force_commit[0]  = 0;
+      step();
+    end
+
+    // both lanes ask for the last cell, lane 0 wins
+    force_channel[0] = 0;
+    force_channel[1] = 1;
+    force_cells[0]   = 1;
+    force_cells[1]   = 1;
+    force_commit[0]  = 0;
+    force_commit[1]  = 0;
+    if (last_lane == 1) force_channel[0] = -1;
+    step();
+    if (last_lane == 1) begin
+      if (expect_grant[1] != 1) fail("lane 1 alone was refused the last cell");
+    end else begin
+      if (expect_grant[0] != 1 || expect_grant[1] != 0)
+        fail("the two lanes did not meet at the last cell");
+      last_cell_race++;
+    end
+    for (int l = 0; l < NumLanes; l++) force_channel[l] = -1;
+    while (writes_pending()) step();
+    step();
+    if (held.num() != NumCells)
+      fail($sformatf("pool full at the total holds %0d cells, not %0d", held.num(), NumCells));
+    if (cells_in_chains() != NumCells) fail("model chains lost a cell");
+
+    // nothing is granted above the total, within or without a reservation
+    force_channel[0] = 2;
+    force_channel[1] = 3;
+    force_cells[0]   = 1;
+    force_cells[1]   = 1;
+    step();
+    if (expect_grant[0] != 0 || expect_grant[1] != 0) fail("a full pool still granted");
+    for (int l = 0; l < NumLanes; l++) force_channel[l] = -1;
+    joins_on = 1;
+  endtask
+
+  task automatic reset_block(input int hold_cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    clear_inputs();
+    repeat (hold_cycles) @(negedge clk);
+    rst_n = 1'b1;
+    clear_model();
+    for (int c = 0; c < NumChannels; c++) channel_cfg[c] = '0;
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    clear_inputs();
+    for (int c = 0; c < NumChannels; c++) channel_cfg[c] = '0;
+    clear_model();
+    commits_on = 0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // reset with cells held, then the whole pool must be free again
+    commit_all(0, NumCells);
+    fill_pool(0);
+    reads_on = 1;
+    holds_on = 1;
+    repeat (50) step();
+    $display("reset with %0d cells held", held.num());
+    reset_block(3);
+    check_counts();
+    commit_all(0, NumCells);
+    fill_pool(0);
+    drain_all();
+    if (committed != 0) fail("cells still counted after the drain");
+
+    // again, with the last cell on lane 1, so freed cells are handed out anew
+    commit_all(0, NumCells);
+    fill_pool(1);
+    drain_all();
+
+    // both lanes writing and reading every cycle
+    commit_all(0, NumCells);
+    bank_conflicts = 0;
+    read_holdoffs  = 0;
+    begin
+      int taken_before = data_checks;
+      longint start_step;
+      holds_on = 1;
+      commits_on = 0;
+      reads_on = 1;
+      joins_on = 1;
+      join_percent = 30;
+      hold_percent = 100;
+      largest_hold = 1;
+      write_percent = 100;
+      read_percent = 100;
+      repeat (200) step();
+      start_step   = step_count;
+      taken_before = data_checks;
+      repeat (20000) step();
+      $display(
+          "full rate: %0d cells read in %0d cycles over two lanes, %0d bank conflicts, %0d holdoffs",
+          data_checks - taken_before, step_count - start_step, bank_conflicts, read_holdoffs);
+      if (bank_conflicts == 0) fail("full-rate traffic met no bank conflict");
+    end
+    drain_all();
+
+    // a raise while the pool is in use is clipped at the total, the rest waits for a later commit
+    commit_all(0, NumCells);
+    fill_pool(0);
+    begin
+      int clipped_before = raises_clipped;
+      channel_cfg[5].reserve_cells = 1000;
+      force_channel[1] = 5;
+      force_commit[1] = 1;
+      step();
+      force_channel[1] = -1;
+      if (raises_clipped != clipped_before + 1) fail("a raise into a full pool was not clipped");
+    end
+    drain_all();
+
+    // settings written ahead of their commit take effect at the commit and not before
+    channel_cfg[6].reserve_cells = 100;
+    channel_cfg[6].cap_cells = 300;
+    repeat (4) step();
+    force_channel[0] = 6;
+    force_commit[0]  = 1;
+    step();
+    force_channel[0] = -1;
+    repeat (3) step();
+
+    // a reservation lowered while the use is already below it is released at the commit
+    channel_cfg[6].reserve_cells = 0;
+    force_channel[0] = 6;
+    force_commit[0] = 1;
+    step();
+    force_channel[0] = -1;
+    repeat (3) step();
+
+    // random holds, commits, writes, joins, reads and frees, with the pool often near the total
+    commits_on = 1;
+    bank_conflicts = 0;
+    read_holdoffs = 0;
+    for (int round = 0; round < 6; round++) begin
+      holds_on = 1;
+      commits_on = 1;
+      reads_on = 1;
+      joins_on = 1;
+      hold_percent = 40;
+      write_percent = 90;
+      read_percent = round % 2 == 0 ? 20 : 90;
+      largest_hold = round < 3 ? 6 : 12;
+      repeat (12000) step();
+    end
+    $display("random: %0d grants, %0d refused at reserve plus cap, %0d refused at the total",
+             grants, refused_cap, refused_total);
+    $display("random: %0d clipped raises, %0d lowered settings followed the use, %0d shadow writes",
+             raises_clipped, lowered_followed, shadow_only);
+    $display("random: %0d bank conflicts, %0d read holdoffs, %0d links and %0d cells checked",
+             bank_conflicts, read_holdoffs, link_checks, data_checks);
+    if (refused_cap == 0 || refused_total == 0 || raises_clipped == 0 || lowered_followed == 0 ||
+        bank_conflicts == 0 || read_holdoffs == 0 || joins == 0 || shadow_only == 0)
+      fail("random traffic missed a quota, bank or link case");
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
