@@ -460,15 +460,20 @@ module hfh_ring_pop #(
   end
 
   // space returned to the credit of hfh_sched, freed by the host or not needed for a wrap
-  logic [31:0] read_q[Rings];
+  logic [     31:0] read_q       [Rings];
+  logic [Rings-1:0] read_clear_q;
 
+  // read_pointer_i is registered in hfh_ring and lags the ring state by a cycle, so the
+  // clear is held one cycle longer to take the pointer the host left at enable
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int r = 0; r < Rings; r++) begin
         read_q[r]         <= '0;
         space_return_o[r] <= '0;
       end
+      read_clear_q <= '1;
     end else begin
+      read_clear_q <= ring_clear_i;
       for (int r = 0; r < Rings; r++) begin
         logic [31:0] freed;
         logic [31:0] refund;
@@ -481,6 +486,9 @@ module hfh_ring_pop #(
         if (ring_clear_i[r]) begin
           read_q[r]         <= read_pointer_i[r] & ~32'd7;
           space_return_o[r] <= '0;
+        end else if (read_clear_q[r]) begin
+          read_q[r]         <= read_pointer_i[r] & ~32'd7;
+          space_return_o[r] <= refund;
         end else begin
           space_return_o[r] <= freed + refund;
         end
