@@ -226,6 +226,38 @@ The remaining top-level tests cover the corner cases and the review findings.
    * - top_reset
      - the reset tests below
 
+Some of the cases above are built under other names, grouped so that the shared top-level build
+stays small.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Cases
+   * - top_session
+     - a session change with a lagging line and one with a gap open (top_session_skew, top_session_end)
+   * - top_session_hold
+     - a session hold of several thousand cycles while the leading line keeps sending
+   * - top_packet_seq
+     - packet-sequenced channels with A/B skew and loss filled by the other line (part of top_packet_mode)
+   * - top_random
+     - random traffic on fixed seeds over four ports and 16 rings with response delay and reordering, back-to-back frames and MAC errors
+   * - recov_retry
+     - timeout and retry, retries exhausted to a lost gap, a grown gap requested again (top_growing_gap), a response overlapping live and delivered messages (top_retransmit_overlap), recovery mode NONE
+   * - recov_snapshot
+     - retries exhausted to a snapshot, and a snapshot cut before its end and continued
+   * - recov_session
+     - a late response after its context was reused, a session change with a request outstanding (top_session_request), a lagging line
+   * - recov_lanes
+     - one lane's recovery saturated while the other lane recovers
+   * - gap_ab_loss
+     - independent loss on each line filled inside the gap window, one to four gaps held and drained, the fifth gap refused
+   * - gap_exhaust
+     - one channel at its reservation plus cap, then the shared pool exhausted, with ingress never waiting
+   * - gap_review
+     - the drain rate with the port pair full of 24-byte messages (top_drain_rate)
+
 Corner cases
 ------------
 
