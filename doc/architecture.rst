@@ -1559,8 +1559,9 @@ rule stated above.
   refused hold drops the message and leaves its position in a gap or uncovered above H, and neither
   the pipeline nor the ports ever wait for hfh_buf.
 - No ring ever backpressures ingress. Closed by the delivery and drain pause rules. hfh_fanout never
-  stalls a lane and drops per ring with exact GAP records, and the drain pause is bounded to 2,048
-  cycles, applies only to rings with host space and never holds a live message.
+  stalls a lane and drops per ring with exact GAP records, and the drain pause applies only to
+  rings with host space that have written a record in the last 2,048 cycles, and never holds a live
+  message. A ring that stays backlogged while it keeps writing can hold a drain without limit.
 - A write pointer is published only after every record below it has its write response. Closed by
   the write tracker. Bursts of a ring are issued in ring order with one AXI ID, the acknowledged
   pointer moves only over records whose bursts all have responses, and the writeback is issued only
