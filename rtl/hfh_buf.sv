@@ -342,6 +342,23 @@ module hfh_buf #(
     );
   end
 
+  // free cells outside the bank that has the most, for the supply check of the quota
+  logic [CountW-1:0] spread;
+
+  always_comb begin
+    logic [CountW-1:0] total;
+    logic [FreeCountW-1:0] most;
+    total = '0;
+    most  = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      total = total + CountW'(bank_free_count[b]);
+      if (bank_free_count[b] > most) begin
+        most = bank_free_count[b];
+      end
+    end
+    spread = total - CountW'(most);
+  end
+
   // quota
   logic [ChannelW-1:0] free_channel[NumLanes];
 
@@ -359,6 +376,8 @@ module hfh_buf #(
       .quota_grant_o    (quota_grant_o),
       .free_valid_i     (cell_free_valid_i),
       .free_channel_i   (free_channel),
+      .write_valid_i    (write),
+      .spread_i         (spread),
       .channel_cfg_i    (channel_cfg_i),
       .committed_cells_o(committed_cells_o),
       .channel_cells_o  (channel_cells_o)
@@ -450,6 +469,14 @@ module hfh_buf #(
         link_write_valid_i[l] |-> 32'(link_write_i[l].address) < NumCells &&
             32'(link_write_i[l].next) < NumCells);
 
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank_checks
+    // the heads load in the first cycle out of reset
+    head_while_cells_free_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        rst_ni
+    ) |-> head_valid[b] == (bank_free_count[b] != '0));
   end
 
   writes_in_distinct_banks_a :

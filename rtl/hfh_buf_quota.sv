@@ -11,6 +11,8 @@ module hfh_buf_quota #(
     output logic quota_grant_o[CFG.num_lanes],
     input logic free_valid_i[CFG.num_lanes],
     input logic [hfh_pkg::ChannelW-1:0] free_channel_i[CFG.num_lanes],
+    input logic write_valid_i[CFG.num_lanes],
+    input logic [hfh_pkg::CellW:0] spread_i,
     input hfh_pkg::hfh_channel_cfg_t channel_cfg_i[CFG.num_channels],
     output logic [hfh_pkg::CellW:0] committed_cells_o,
     output logic [hfh_pkg::CellW:0] channel_cells_o[CFG.num_channels]
@@ -78,43 +80,56 @@ module hfh_buf_quota #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // state per channel, views kept beside it so that the answer reads flops only
-  account_t                    account_q   [NumChannels];
-  view_t                       view_q      [NumChannels];
+  account_t                    account_q       [NumChannels];
+  view_t                       view_q          [NumChannels];
   logic     [        SumW-1:0] committed_q;
   logic     [        SumW-1:0] free_q;
-  pending_t                    pending_q   [   NumLanes];
-  pending_t                    pending_d   [   NumLanes];
+  logic     [        SumW-1:0] delta_q;
+  logic     [        SumW-1:0] committed_now;
+  logic     [        SumW-1:0] free_now;
+  pending_t                    pending_q       [   NumLanes];
+  pending_t                    pending_d       [   NumLanes];
   logic     [ChannelAddrW-1:0] settle_q;
 
   // answer
-  logic     [        SumW-1:0] charges;
-  logic                        hold        [   NumLanes];
-  logic                        commit      [   NumLanes];
-  logic     [ChannelAddrW-1:0] channel     [   NumLanes];
-  logic     [      CountW-1:0] cells       [   NumLanes];
-  logic                        grant       [   NumLanes];
+  logic     [        SumW-1:0] charges_q;
+  logic     [        SumW-1:0] charges_d;
+  logic     [        SumW-1:0] grant_charges_q;
+  logic     [        SumW-1:0] grant_charges_d;
+  logic                        hold            [   NumLanes];
+  logic                        commit          [   NumLanes];
+  logic     [ChannelAddrW-1:0] channel         [   NumLanes];
+  logic     [      CountW-1:0] cells           [   NumLanes];
+  logic                        grant           [   NumLanes];
+  logic                        count_ok        [   NumLanes];
+  logic                        supply_ok       [   NumLanes];
+  logic                        lane_idle       [   NumLanes];
+  logic     [        SumW-1:0] hold_charge     [   NumLanes];
+  logic     [        SumW-1:0] commit_charge   [   NumLanes];
+  logic                        within_reserve  [   NumLanes];
+  logic     [      CountW-1:0] reserve_room    [   NumLanes];
+  logic     [       RoomW-1:0] cap_room        [   NumLanes];
 
-  always_comb begin
-    charges = '0;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      charges = charges + pending_q[l].charge;
-    end
-  end
+  // bank supply
+  logic     [        SumW-1:0] outstanding_q   [   NumLanes];
+  logic     [        SumW-1:0] grant_cells_q;
+  logic     [        SumW-1:0] grant_cells_d;
+  logic     [          SumW:0] supply_q;
 
-  // A hold is charged in full for its lane and every lane after it, so lane 1 does not wait for
-  // lane 0's answer. The holds of the previous cycle are charged from the pending registers.
+  // Everything but the last gates depends on the channel and cell fields, which hfh_seq drives
+  // from its stage registers, and the late valid only selects and gates. Lane 1 judges its pool
+  // and supply checks both with and without lane 0's cells, so it does not wait for lane 0's answer.
   always_comb begin
-    logic [SumW-1:0] ahead;
-    ahead = '0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       logic              own;
-      logic [CountW-1:0] reserve_room;
-      logic [ RoomW-1:0] cap_room;
+      logic              within_cap;
+      logic [  SumW-1:0] pool;
+      logic              pool_alone;
+      logic              pool_behind;
+      logic              supply_alone;
+      logic              supply_behind;
       logic [CountW-1:0] target;
       logic [CountW-1:0] reserve_now;
-      logic              within_reserve;
-      logic              within_cap;
-      logic              pool_ok;
 
       channel[l] = quota_i[l].channel[ChannelAddrW-1:0];
       cells[l] = quota_i[l].cells;
@@ -122,37 +137,63 @@ module hfh_buf_quota #(
       commit[l] = quota_valid_i[l] && quota_i[l].op == QUOTA_COMMIT;
 
       own = pending_q[l].grant && pending_q[l].channel == channel[l];
-      reserve_room = own ? pending_q[l].reserve_room : view_q[channel[l]].reserve_room;
-      cap_room = own ? pending_q[l].cap_room : view_q[channel[l]].cap_room;
+      reserve_room[l] = own ? pending_q[l].reserve_room : view_q[channel[l]].reserve_room;
+      cap_room[l] = own ? pending_q[l].cap_room : view_q[channel[l]].cap_room;
 
-      within_reserve = cells[l] <= reserve_room;
-      within_cap = RoomW'(cells[l]) <= cap_room;
-      pool_ok = SumW'(cells[l]) + charges + ahead <= SumW'(reserve_room) + free_q;
-      grant[l] = hold[l] && within_cap && (within_reserve || pool_ok);
+      within_reserve[l] = cells[l] <= reserve_room[l];
+      within_cap = RoomW'(cells[l]) <= cap_room[l];
+      pool = SumW'(reserve_room[l]) + free_now;
+      pool_alone = SumW'(cells[l]) + charges_q <= pool;
+      supply_alone = {1'b0, SumW'(cells[l]) + grant_cells_q} <= supply_q && !supply_q[SumW];
+      pool_behind = pool_alone;
+      supply_behind = supply_alone;
+      if (l > 0) begin
+        pool_behind = SumW'(cells[l]) + SumW'(cells[l-1]) + charges_q <= pool;
+        supply_behind = {1'b0, SumW'(cells[l]) + SumW'(cells[l-1]) + grant_cells_q} <= supply_q &&
+            !supply_q[SumW];
+      end
+      count_ok[l] = within_cap && (within_reserve[l] ||
+                                   ((l > 0 && hold[l-1]) ? pool_behind : pool_alone));
+      supply_ok[l] = (l > 0 && hold[l-1]) ? supply_behind : supply_alone;
+      lane_idle[l] = outstanding_q[l] == '0 && !pending_q[l].grant;
 
-      // what the next cycle needs to know about this one
       target = channel_cfg_i[channel[l]].reserve_cells;
       reserve_now = account_q[channel[l]].reserve;
+      hold_charge[l] = within_reserve[l] ? '0 : SumW'(cells[l] - reserve_room[l]);
+      commit_charge[l] = (target > reserve_now) ? SumW'(target - reserve_now) : '0;
+    end
+  end
+
+  // A hold that the bank supply does not cover is still granted while the other lane has no
+  // cells to write, because a lane writing alone always finds a bank. Lane 0 looks at lane 1's
+  // grant and lane 1 only at lane 0's request, so the two answers do not form a loop.
+  always_comb begin
+    grant[NumLanes-1] = hold[NumLanes-1] && count_ok[NumLanes-1] &&
+        (supply_ok[NumLanes-1] || (lane_idle[0] && !hold[0]));
+    grant[0] = hold[0] && count_ok[0] &&
+        (supply_ok[0] || (lane_idle[NumLanes-1] && !grant[NumLanes-1]));
+  end
+
+  // what the next cycle needs to know about this one
+  always_comb begin
+    charges_d = '0;
+    grant_charges_d = '0;
+    grant_cells_d = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
       pending_d[l].grant = grant[l];
       pending_d[l].commit = commit[l];
       pending_d[l].channel = channel[l];
       pending_d[l].cells = cells[l];
-      pending_d[l].charge = '0;
-      if (grant[l] && !within_reserve) begin
-        pending_d[l].charge = SumW'(cells[l] - reserve_room);
-      end else if (commit[l] && target > reserve_now) begin
-        pending_d[l].charge = SumW'(target - reserve_now);
-      end
-      pending_d[l].reserve_room = within_reserve ? reserve_room - cells[l] : '0;
-      pending_d[l].cap_room = cap_room - RoomW'(cells[l]);
-      pending_d[l].reserve_target = target;
+      pending_d[l].charge = grant[l] ? hold_charge[l] : (commit[l] ? commit_charge[l] : '0);
+      pending_d[l].reserve_room = within_reserve[l] ? reserve_room[l] - cells[l] : '0;
+      pending_d[l].cap_room = cap_room[l] - RoomW'(cells[l]);
+      pending_d[l].reserve_target = channel_cfg_i[channel[l]].reserve_cells;
       pending_d[l].cap_target = channel_cfg_i[channel[l]].cap_cells;
       pending_d[l].free = free_valid_i[l];
       pending_d[l].free_channel = free_channel_i[l][ChannelAddrW-1:0];
-
-      if (hold[l]) begin
-        ahead = ahead + SumW'(cells[l]);
-      end
+      charges_d = charges_d + pending_d[l].charge;
+      grant_charges_d = grant_charges_d + (grant[l] ? hold_charge[l] : '0);
+      grant_cells_d = grant_cells_d + (grant[l] ? SumW'(cells[l]) : '0);
     end
   end
 
@@ -165,8 +206,35 @@ module hfh_buf_quota #(
       for (int unsigned l = 0; l < NumLanes; l++) begin
         pending_q[l] <= '0;
       end
+      charges_q <= '0;
+      grant_charges_q <= '0;
+      grant_cells_q <= '0;
     end else begin
       pending_q <= pending_d;
+      charges_q <= charges_d;
+      grant_charges_q <= grant_charges_d;
+      grant_cells_q <= grant_cells_d;
+    end
+  end
+
+  // The supply counts the free cells outside the bank with the most free cells, less every cell
+  // granted and not yet written. It only falls by grants, so the register of the previous cycle
+  // less the cells granted since is a safe bound.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        outstanding_q[l] <= '0;
+      end
+      supply_q <= (SumW + 1)'(CFG.num_cells - CFG.num_cells / CFG.num_banks);
+    end else begin
+      logic [SumW:0] supply;
+      supply = (SumW + 1)'(spread_i) - {1'b0, grant_cells_q};
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        outstanding_q[l] <= outstanding_q[l] + (pending_q[l].grant ? SumW'(pending_q[l].cells) : '0) -
+            SumW'(write_valid_i[l]);
+        supply = supply - {1'b0, outstanding_q[l]};
+      end
+      supply_q <= supply;
     end
   end
 
@@ -177,17 +245,8 @@ module hfh_buf_quota #(
   view_t                       slot_view     [NumSlots];
   logic     [        SumW-1:0] slot_delta    [NumSlots];
   logic                        settle_block;
-  logic     [        SumW-1:0] grant_charges;
+  logic                        settle_asked;
   logic                        use_underflow;
-
-  always_comb begin
-    grant_charges = '0;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      if (pending_q[l].grant) begin
-        grant_charges = grant_charges + pending_q[l].charge;
-      end
-    end
-  end
 
   // frees join the request slot of their channel, and a second free of one channel joins the first
   always_comb begin
@@ -232,11 +291,15 @@ module hfh_buf_quota #(
 
     // A lowered reserve or cap is applied only by the settle scan, and only to a channel with no
     // request in this cycle and no pending event. A hold answered now is then applied to the
-    // settings it was judged against.
+    // settings it was judged against. The request arrives late in the cycle, so it only cancels
+    // the settle write and its share of the delta at the end.
     settle_block = 1'b0;
+    settle_asked = 1'b0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      if ((quota_valid_i[l] && channel[l] == settle_q) ||
-          ((pending_q[l].grant || pending_q[l].commit) && pending_q[l].channel == settle_q) ||
+      if (quota_valid_i[l] && channel[l] == settle_q) begin
+        settle_asked = 1'b1;
+      end
+      if (((pending_q[l].grant || pending_q[l].commit) && pending_q[l].channel == settle_q) ||
           (pending_q[l].free && pending_q[l].free_channel == settle_q)) begin
         settle_block = 1'b1;
       end
@@ -245,7 +308,7 @@ module hfh_buf_quota #(
     slot_channel[SettleSlot] = settle_q;
 
     // requests
-    room = (free_q > grant_charges) ? free_q - grant_charges : '0;
+    room = (free_now > grant_charges_q) ? free_now - grant_charges_q : '0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       account_t now;
       account_t next;
@@ -319,20 +382,26 @@ module hfh_buf_quota #(
     end
   end
 
-  // committed count and free pool
+  // Committed count and free pool. The sum of a cycle's changes is registered on its own and
+  // added in the next cycle, and the counts in use are the registers corrected by that sum.
+  assign committed_now = committed_q + delta_q;
+  assign free_now = free_q - delta_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_q <= '0;
       free_q      <= Total;
+      delta_q     <= '0;
       settle_q    <= '0;
     end else begin
       logic [SumW-1:0] delta;
       delta = '0;
-      for (int unsigned s = 0; s < NumSlots; s++) begin
+      for (int unsigned s = 0; s < SettleSlot; s++) begin
         delta = delta + slot_delta[s];
       end
-      committed_q <= committed_q + delta;
-      free_q      <= free_q - delta;
+      delta_q     <= settle_asked ? delta : delta + slot_delta[SettleSlot];
+      committed_q <= committed_now;
+      free_q      <= free_now;
       settle_q    <= (32'(settle_q) == NumChannels - 1) ? '0 : settle_q + 1'b1;
     end
   end
@@ -347,7 +416,8 @@ module hfh_buf_quota #(
       next  = slot_next[0];
       view  = slot_view[0];
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (slot_valid[s] && slot_channel[s] == ChannelAddrW'(c)) begin
+        if (slot_valid[s] && slot_channel[s] == ChannelAddrW'(c) &&
+            !(s == SettleSlot && settle_asked)) begin
           write = 1'b1;
           next  = slot_next[s];
           view  = slot_view[s];
@@ -368,7 +438,7 @@ module hfh_buf_quota #(
     assign channel_cells_o[c] = account_q[c].used;
   end
 
-  assign committed_cells_o = CountW'(committed_q);
+  assign committed_cells_o = CountW'(committed_now);
 
 `ifndef SYNTHESIS
   logic [SumW-1:0] committed_sum;
@@ -397,17 +467,17 @@ module hfh_buf_quota #(
       committed_before <= '0;
       charges_before   <= '0;
     end else begin
-      committed_before <= committed_q;
-      charges_before   <= charges;
+      committed_before <= committed_now;
+      charges_before   <= charges_q;
     end
   end
 
   committed_count_matches_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) committed_q == committed_sum);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) committed_now == committed_sum);
 
   committed_within_total_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      committed_q <= Total && free_q == Total - committed_q);
+      committed_now <= Total && free_now == Total - committed_now);
 
   no_channel_above_reserve_and_cap_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !over_limit);
@@ -419,7 +489,27 @@ module hfh_buf_quota #(
   charges_cover_growth_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       rst_ni
-  ) |-> committed_q <= committed_before + charges_before);
+  ) |-> committed_now <= committed_before + charges_before);
+
+  // with this invariant two banks hold free cells whenever both lanes still have cells to write
+  logic [SumW:0] supply_now;
+
+  always_comb begin
+    supply_now = (SumW + 1)'(spread_i) - {1'b0, grant_cells_q};
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      supply_now = supply_now - {1'b0, outstanding_q[l]};
+    end
+  end
+
+  supply_covers_both_lanes_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !lane_idle[0] && !lane_idle[NumLanes-1] |-> !supply_now[SumW]);
+
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_write_check
+    write_was_granted_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_valid_i[l] |-> outstanding_q[l] != '0 || pending_q[l].grant);
+  end
 
   free_within_use_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !use_underflow);

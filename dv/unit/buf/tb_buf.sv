@@ -10,7 +10,9 @@ module tb_buf;
   localparam int BankBits = $clog2(NumBanks);
   localparam int NumChains = 4;
   localparam int DrainChain = 0;
-  localparam int ReadWaitLimit = 16;
+  // writes take a bank whose queue is full ahead of its reads, so a read can wait while the other
+  // lane keeps writing into the only bank with free cells, which is bounded by a bank's rows
+  localparam int ReadWaitLimit = NumCells / NumBanks + 16;
   localparam longint WatchdogCycles = 600_000;
 
   logic                         clk;
@@ -94,13 +96,44 @@ module tb_buf;
     return address % NumBanks;
   endfunction
 
-  // quota state of each channel
+  // quota registers of each channel, as seen in the current cycle
   int use_count[NumChannels];
   int reserve_now[NumChannels];
   int cap_now[NumChannels];
   int reserve_goal[NumChannels];
   int cap_goal[NumChannels];
   int committed;
+
+  // events of the previous cycle, applied in this one
+  typedef struct {
+    bit valid;
+    bit commit;
+    int channel;
+    int cells;
+    int charge;
+    int goal_reserve;
+    int goal_cap;
+  } event_t;
+
+  event_t pending_request[NumLanes];
+  bit pending_free[NumLanes];
+  int pending_free_channel[NumLanes];
+
+  // bank supply: free cells per bank and cells granted but not written, now, one cycle back and
+  // two cycles back, which is what the quota answers from
+  localparam int BankRows = NumCells / NumBanks;
+  int bank_free[NumBanks];
+  int bank_free_before[NumBanks];
+  int bank_free_seen[NumBanks];
+  int unwritten;
+  int unwritten_before;
+  int unwritten_seen;
+  int granted_last;
+
+  // the scan's starting channel is not specified, so it is found from the first lowering
+  int scan_phase;
+  int calibrate_channel;
+  int calibrate_drop;
 
   // cells handed out and not yet freed
   typedef struct {
@@ -153,6 +186,7 @@ module tb_buf;
   bit reads_on = 1;
   bit joins_on = 1;
   bit commits_on = 1;
+  bit clash_reads = 0;
 
   // forced quota requests for the directed cases, -1 when idle
   int force_channel[NumLanes];
@@ -163,10 +197,13 @@ module tb_buf;
   int grants = 0;
   int refused_cap = 0;
   int refused_total = 0;
+  int refused_supply = 0;
+  int idle_grants = 0;
   int raises_clipped = 0;
   int lowered_followed = 0;
   int bank_conflicts = 0;
   int read_holdoffs = 0;
+  int longest_wait = 0;
   int link_checks = 0;
   int data_checks = 0;
   int joins = 0;
@@ -211,7 +248,21 @@ module tb_buf;
       cap_goal[c] = 0;
     end
     committed = 0;
-    show_counts();
+    scan_phase = -1;
+    calibrate_channel = -1;
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_free[b] = BankRows;
+      bank_free_before[b] = BankRows;
+      bank_free_seen[b] = BankRows;
+    end
+    unwritten = 0;
+    unwritten_before = 0;
+    unwritten_seen = 0;
+    granted_last = 0;
+    for (int l = 0; l < NumLanes; l++) begin
+      pending_request[l] = '{default: 0};
+      pending_free[l] = 0;
+    end
     held.delete();
     for (int l = 0; l < NumLanes; l++) begin
       holds[l].delete();
@@ -230,28 +281,111 @@ module tb_buf;
     return lane + NumLanes * $urandom_range(0, NumChannels / NumLanes - 1);
   endfunction
 
-  // the count outputs pass a register after the counts, so they show the model one edge late
-  int shown_use[NumChannels];
-  int shown_committed;
-
   function automatic void check_counts();
     int sum = 0;
     for (int c = 0; c < NumChannels; c++) begin
-      if (int'(channel_cells[c]) != shown_use[c])
-        fail($sformatf("channel %0d uses %0d cells, model %0d", c, channel_cells[c], shown_use[c]));
+      if (int'(channel_cells[c]) != use_count[c])
+        fail($sformatf("channel %0d uses %0d cells, model %0d", c, channel_cells[c], use_count[c]));
       if (use_count[c] > reserve_now[c] + cap_now[c])
         fail($sformatf("model channel %0d above reserve plus cap", c));
       sum += larger(use_count[c], reserve_now[c]);
     end
     if (sum != committed) fail("model committed count lost track");
     if (committed > NumCells) fail("model committed count above the total");
-    if (int'(committed_cells) != shown_committed)
-      fail($sformatf("committed count %0d, model %0d", committed_cells, shown_committed));
+    if (int'(committed_cells) != committed)
+      fail($sformatf("committed count %0d, model %0d", committed_cells, committed));
   endfunction
 
-  function automatic void show_counts();
-    for (int c = 0; c < NumChannels; c++) shown_use[c] = use_count[c];
-    shown_committed = committed;
+  function automatic int pending_charges();
+    int sum = 0;
+    for (int l = 0; l < NumLanes; l++)
+    if (pending_request[l].valid) sum += pending_request[l].charge;
+    return sum;
+  endfunction
+
+  // committed count once the events already answered are applied
+  function automatic int committed_ahead();
+    return committed + pending_charges();
+  endfunction
+
+  // free cells outside the bank with the most, less the cells granted and not yet written
+  function automatic int supply_seen();
+    int sum = 0;
+    int most = 0;
+    for (int b = 0; b < NumBanks; b++) begin
+      sum += bank_free_seen[b];
+      most = larger(most, bank_free_seen[b]);
+    end
+    return sum - most - unwritten_seen;
+  endfunction
+
+  function automatic bit pending_on(input int channel);
+    for (int l = 0; l < NumLanes; l++) begin
+      if (pending_request[l].valid && pending_request[l].channel == channel) return 1;
+      if (pending_free[l] && pending_free_channel[l] == channel) return 1;
+    end
+    return 0;
+  endfunction
+
+  // the previous cycle's events reach the registers at this edge, with the settle scan's visit
+  function automatic void apply_events(input bit hold_asked[NumLanes],
+                                       input bit commit_asked[NumLanes],
+                                       input int asked_channel[NumLanes]);
+    int pool = NumCells - committed;
+    int grant_charges = 0;
+    int commit_charges = 0;
+    for (int l = 0; l < NumLanes; l++)
+    if (pending_request[l].valid && !pending_request[l].commit)
+      grant_charges += pending_request[l].charge;
+
+    // commits raise at once, the reserve only as far as the pool allows
+    for (int l = 0; l < NumLanes; l++) begin
+      if (pending_request[l].valid && pending_request[l].commit) begin
+        int c = pending_request[l].channel;
+        int goal = pending_request[l].goal_reserve;
+        if (goal > reserve_now[c]) begin
+          int limit = larger(use_count[c], reserve_now[c]) + pool - grant_charges - commit_charges;
+          int raised = larger(reserve_now[c], smaller(goal, limit));
+          if (raised < goal) raises_clipped++;
+          reserve_now[c] = raised;
+        end
+        if (pending_request[l].goal_cap > cap_now[c]) cap_now[c] = pending_request[l].goal_cap;
+        reserve_goal[c] = goal;
+        cap_goal[c] = pending_request[l].goal_cap;
+        commit_charges += pending_request[l].charge;
+      end
+    end
+
+    for (int l = 0; l < NumLanes; l++) begin
+      if (pending_request[l].valid && !pending_request[l].commit)
+        use_count[pending_request[l].channel] += pending_request[l].cells;
+      if (pending_free[l]) use_count[pending_free_channel[l]]--;
+    end
+
+    // a lowered setting follows the use down at the scan's visit
+    if (scan_phase >= 0) begin
+      int c = int'((step_count + longint'(scan_phase)) % NumChannels);
+      bit asked = 0;
+      for (int l = 0; l < NumLanes; l++)
+      if ((hold_asked[l] || commit_asked[l]) && asked_channel[l] == c) asked = 1;
+      if (!asked && !pending_on(c)) begin
+        if (reserve_now[c] > reserve_goal[c]) begin
+          int next = larger(reserve_goal[c], smaller(reserve_now[c], use_count[c]));
+          if (next != reserve_now[c]) lowered_followed++;
+          reserve_now[c] = next;
+        end
+        if (cap_now[c] > cap_goal[c]) begin
+          int next = larger(
+              cap_goal[c], smaller(cap_now[c], larger(use_count[c] - reserve_now[c], 0))
+          );
+          if (next != cap_now[c]) lowered_followed++;
+          cap_now[c] = next;
+        end
+      end
+    end
+
+    committed = 0;
+    for (int c = 0; c < NumChannels; c++) committed += larger(use_count[c], reserve_now[c]);
   endfunction
 
   // one cycle: drive after the falling edge, check before the rising edge, then update the model
@@ -263,14 +397,28 @@ module tb_buf;
     int new_reserve[NumLanes];
     int new_cap[NumLanes];
     bit granted[NumLanes];
-    int running;
+    bit count_ok[NumLanes];
+    bit idle[NumLanes];
+    int charge[NumLanes];
+    int lower_cells;
+    int supply;
+    int granted_now;
     bit freeing[NumLanes];
     int free_address[NumLanes];
+    int write_address[NumLanes];
     int write_chain[NumLanes];
     int joined_chain[NumLanes];
     bit read_taken[NumLanes];
 
     @(negedge clk);
+    if (scan_phase < 0 && calibrate_channel >= 0 &&
+        int'(committed_cells) == committed - calibrate_drop) begin
+      scan_phase = ((calibrate_channel - int'(step_count - 1)) % NumChannels + NumChannels) %
+          NumChannels;
+      reserve_now[calibrate_channel] = reserve_goal[calibrate_channel];
+      committed -= calibrate_drop;
+      calibrate_channel = -1;
+    end
     check_counts();
     clear_inputs();
 
@@ -363,8 +511,18 @@ module tb_buf;
       if (!read_held[l] && reads_on && chains[l][DrainChain].size() != 0 && $urandom_range(
               0, 99
           ) < read_percent) begin
+        int pick = 0;
+        if (clash_reads && l > 0 && read_held[0]) begin
+          for (int i = 0; i < chains[l][DrainChain].size() && i < 32; i++) begin
+            if (bank_of(chains[l][DrainChain][i]) == bank_of(read_held_address[0])) begin
+              pick = i;
+              break;
+            end
+          end
+        end
         read_held[l] = 1;
-        read_held_address[l] = chains[l][DrainChain].pop_front();
+        read_held_address[l] = chains[l][DrainChain][pick];
+        chains[l][DrainChain].delete(pick);
         read_wait[l] = 0;
       end
       if (read_held[l]) begin
@@ -374,11 +532,18 @@ module tb_buf;
     end
 
     #1;
+    if (trace && (quota_valid[0] || quota_valid[1]))
+      $display(
+          "step %0d banks free %p two cycles back, %0d cells unwritten",
+          step_count,
+          bank_free_seen,
+          unwritten_seen
+      );
     if (trace)
       for (int l = 0; l < NumLanes; l++)
         if (quota_valid[l])
           $display(
-              "step %0d lane %0d op %0d channel %0d cells %0d cfg %0d/%0d grant %b C %0d model %0d/%0d use %0d",
+              "step %0d lane %0d op %0d channel %0d cells %0d cfg %0d/%0d grant %b C %0d model %0d charges %0d use %0d supply %0d",
               step_count,
               l,
               quota[l].op,
@@ -389,36 +554,62 @@ module tb_buf;
               quota_grant[l],
               committed_cells,
               committed,
-              shown_committed,
-              use_count[quota[l].channel]
+              pending_charges(),
+              use_count[quota[l].channel],
+              supply_seen()
           );
 
-    // quota answers, lane 0 first and lane 1 after its effect
-    running = committed;
+    // count check from the registers, the previous cycle's charges and lower lanes' asks
+    lower_cells = 0;
+    supply = supply_seen();
     for (int l = 0; l < NumLanes; l++) begin
       granted[l] = 0;
+      count_ok[l] = 0;
+      charge[l] = 0;
       expect_grant[l] = -1;
+      idle[l] = holds[l].size() == 0;
       if (hold_asked[l]) begin
         int c = asked_channel[l];
-        int wanted = use_count[c] + asked_cells[l];
-        int growth = larger(wanted, reserve_now[c]) - larger(use_count[c], reserve_now[c]);
-        if (wanted <= reserve_now[c]) granted[l] = 1;
-        else if (wanted > reserve_now[c] + cap_now[c]) refused_cap++;
-        else if (running + growth > NumCells) refused_total++;
-        else granted[l] = 1;
+        int n = asked_cells[l];
+        int reserve_room = larger(reserve_now[c] - use_count[c], 0);
+        int cap_room = reserve_now[c] + cap_now[c] - use_count[c];
+        int pool = NumCells - committed;
+        if (pending_request[l].valid && !pending_request[l].commit &&
+            pending_request[l].channel == c) begin
+          reserve_room = larger(reserve_room - pending_request[l].cells, 0);
+          cap_room -= pending_request[l].cells;
+        end
+        if (n > cap_room) refused_cap++;
+        else if (n <= reserve_room) count_ok[l] = 1;
+        else if (n + pending_charges() + lower_cells <= reserve_room + pool) count_ok[l] = 1;
+        else refused_total++;
+        if (count_ok[l]) charge[l] = larger(n - reserve_room, 0);
+        lower_cells += n;
+      end
+    end
+
+    // bank supply, lane 1 first because lane 0 may use its idle case only when lane 1 is not
+    // granted
+    for (int l = NumLanes - 1; l >= 0; l--) begin
+      if (count_ok[l]) begin
+        int asked_below = l == 1 && hold_asked[0] ? asked_cells[0] : 0;
+        bit other_idle = l == 1 ? idle[0] && !hold_asked[0] : idle[1] && !granted[1];
+        if (asked_cells[l] + granted_last + asked_below <= supply) granted[l] = 1;
+        else if (other_idle) begin
+          granted[l] = 1;
+          idle_grants++;
+        end else refused_supply++;
+      end
+      if (!granted[l]) charge[l] = 0;
+    end
+
+    for (int l = 0; l < NumLanes; l++) begin
+      if (hold_asked[l]) begin
+        int c = asked_channel[l];
         expect_grant[l] = granted[l];
-        if (quota_grant[l] !== granted[l]) begin
-          $display("committed at the edge %0d, lane 0 hold %b commit %b channel %0d cells %0d",
-                   committed, hold_asked[0], commit_asked[0], asked_channel[0], asked_cells[0]);
-          if (commit_asked[0])
-            $display(
-                "lane 0 commit: reserve %0d to goal %0d, use %0d",
-                reserve_now[asked_channel[0]],
-                channel_cfg[asked_channel[0]].reserve_cells,
-                use_count[asked_channel[0]]
-            );
+        if (quota_grant[l] !== granted[l])
           fail($sformatf(
-               "lane %0d hold of %0d cells for channel %0d: grant %b, model %b (use %0d, reserve %0d, cap %0d, committed %0d)",
+               "lane %0d hold of %0d cells for channel %0d: grant %b, model %b (use %0d, reserve %0d, cap %0d, committed %0d, charges %0d, supply %0d, granted last cycle %0d, idle %b%b)",
                l,
                asked_cells[l],
                c,
@@ -427,26 +618,20 @@ module tb_buf;
                use_count[c],
                reserve_now[c],
                cap_now[c],
-               running
+               committed,
+               pending_charges(),
+               supply,
+               granted_last,
+               idle[1],
+               idle[0]
                ));
-        end
-        if (granted[l]) running += growth;
       end
       if (commit_asked[l]) begin
         int c = asked_channel[l];
-        int goal_reserve = int'(channel_cfg[c].reserve_cells);
-        int goal_cap = int'(channel_cfg[c].cap_cells);
+        new_reserve[l] = int'(channel_cfg[c].reserve_cells);
+        new_cap[l] = int'(channel_cfg[c].cap_cells);
+        charge[l] = larger(new_reserve[l] - reserve_now[c], 0);
         if (quota_grant[l] !== 1'b1) fail($sformatf("lane %0d commit was refused", l));
-        if (goal_reserve > reserve_now[c]) begin
-          new_reserve[l] =
-              smaller(goal_reserve, larger(use_count[c], reserve_now[c]) + NumCells - running);
-          if (new_reserve[l] < goal_reserve) raises_clipped++;
-        end else begin
-          new_reserve[l] = larger(goal_reserve, smaller(reserve_now[c], use_count[c]));
-        end
-        if (goal_cap > cap_now[c]) new_cap[l] = goal_cap;
-        else new_cap[l] = larger(goal_cap, smaller(cap_now[c], use_count[c] - new_reserve[l]));
-        running += larger(use_count[c], new_reserve[l]) - larger(use_count[c], reserve_now[c]);
       end
     end
 
@@ -454,6 +639,7 @@ module tb_buf;
     for (int l = 0; l < NumLanes; l++) begin
       if (cell_write_valid[l]) begin
         int address = int'(cell_write_cell[l]);
+        write_address[l] = address;
         if ($isunknown(cell_write_cell[l]) || address >= NumCells)
           fail($sformatf("lane %0d was handed cell %0d", l, cell_write_cell[l]));
         if (held.exists(address))
@@ -466,9 +652,27 @@ module tb_buf;
     // read arbitration between the lanes
     for (int l = 0; l < NumLanes; l++) begin
       read_taken[l] = cell_read_valid[l] && cell_read_ready[l] === 1'b1;
+      if (trace && (cell_read_valid[l] || cell_write_valid[l]))
+        $display(
+            "step %0d lane %0d read %b cell %0d bank %0d ready %b write %b cell %0d bank %0d",
+            step_count,
+            l,
+            cell_read_valid[l],
+            read_held_address[l],
+            bank_of(
+                read_held_address[l]
+            ),
+            cell_read_ready[l],
+            cell_write_valid[l],
+            cell_write_cell[l],
+            bank_of(
+                int'(cell_write_cell[l])
+            )
+        );
       if (cell_read_valid[l] && !read_taken[l]) begin
         read_holdoffs++;
         read_wait[l]++;
+        if (read_wait[l] > longest_wait) longest_wait = read_wait[l];
         if (read_wait[l] > ReadWaitLimit)
           fail($sformatf(
                "lane %0d read of cell %0d waited %0d cycles", l, read_held_address[l], read_wait[l]
@@ -514,48 +718,40 @@ module tb_buf;
     end
 
     @(posedge clk);
-    show_counts();
+    apply_events(hold_asked, commit_asked, asked_channel);
 
-    // model update at the edge
+    // this cycle's events wait one cycle
+    for (int l = 0; l < NumLanes; l++) begin
+      pending_request[l] = '{default: 0};
+      if ((hold_asked[l] && granted[l]) || commit_asked[l]) begin
+        pending_request[l] = '{
+            valid: 1,
+            commit: commit_asked[l],
+            channel: asked_channel[l],
+            cells: hold_asked[l] ? asked_cells[l] : 0,
+            charge: charge[l],
+            goal_reserve: commit_asked[l] ? new_reserve[l] : 0,
+            goal_cap: commit_asked[l] ? new_cap[l] : 0
+        };
+      end
+      pending_free[l] = freeing[l];
+      if (freeing[l]) pending_free_channel[l] = held[free_address[l]].channel;
+    end
+
     for (int l = 0; l < NumLanes; l++) begin
       if (hold_asked[l] && granted[l]) begin
         int chain = $urandom_range(0, NumChains - 1);
-        use_count[asked_channel[l]] += asked_cells[l];
         holds[l].push_back('{channel: asked_channel[l], left: asked_cells[l], chain: chain});
         chain_holds[l][chain]++;
         grants++;
       end
-      if (commit_asked[l]) begin
-        int c = asked_channel[l];
-        reserve_now[c] = new_reserve[l];
-        cap_now[c] = new_cap[l];
-        reserve_goal[c] = int'(channel_cfg[c].reserve_cells);
-        cap_goal[c] = int'(channel_cfg[c].cap_cells);
-      end
     end
     for (int l = 0; l < NumLanes; l++) begin
       if (freeing[l]) begin
-        use_count[held[free_address[l]].channel]--;
         held.delete(free_address[l]);
         void'(reads[l].pop_front());
       end
     end
-
-    // lowered settings follow the use down to their goals
-    for (int c = 0; c < NumChannels; c++) begin
-      if (reserve_now[c] > reserve_goal[c]) begin
-        int next = larger(reserve_goal[c], smaller(reserve_now[c], use_count[c]));
-        if (next != reserve_now[c]) lowered_followed++;
-        reserve_now[c] = next;
-      end
-      if (cap_now[c] > cap_goal[c]) begin
-        int next = larger(cap_goal[c], smaller(cap_now[c], use_count[c] - reserve_now[c]));
-        if (next != cap_now[c]) lowered_followed++;
-        cap_now[c] = next;
-      end
-    end
-    committed = 0;
-    for (int c = 0; c < NumChannels; c++) committed += larger(use_count[c], reserve_now[c]);
 
     for (int l = 0; l < NumLanes; l++) begin
       if (read_taken[l]) begin
@@ -571,7 +767,7 @@ module tb_buf;
 
     for (int l = 0; l < NumLanes; l++) begin
       if (cell_write_valid[l]) begin
-        int address = int'(cell_write_cell[l]);
+        int address = write_address[l];
         int chain = write_chain[l];
         held[address] = '{
             channel: holds[l][0].channel,
@@ -601,6 +797,23 @@ module tb_buf;
       end
     end
 
+    // the supply registers move on by one cycle
+    granted_now = 0;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (hold_asked[l] && granted[l]) granted_now += asked_cells[l];
+      if (cell_write_valid[l]) begin
+        bank_free[bank_of(write_address[l])]--;
+        unwritten--;
+      end
+      if (freeing[l]) bank_free[bank_of(free_address[l])]++;
+    end
+    unwritten += granted_now;
+    bank_free_seen = bank_free_before;
+    bank_free_before = bank_free;
+    unwritten_seen = unwritten_before;
+    unwritten_before = unwritten;
+    granted_last = granted_now;
+
     step_count++;
   endtask
 
@@ -623,6 +836,7 @@ module tb_buf;
     write_percent = 100;
     read_percent = 100;
     reads_on = 1;
+    joins_on = 1;
     while (writes_pending()) step();
     for (int l = 0; l < NumLanes; l++) begin
       for (int k = 1; k < NumChains; k++) begin
@@ -653,31 +867,41 @@ module tb_buf;
     for (int l = 0; l < NumLanes; l++) force_channel[l] = -1;
   endtask
 
-  // fill the pool to the total and check that every cell was handed out once
-  task automatic fill_pool(input int last_lane);
+  // hold cells on spread channels until the committed count reaches the level
+  task automatic fill_to(input int level);
     int spread = 0;
     holds_on = 0;
     commits_on = 0;
     reads_on = 0;
     joins_on = 0;
     write_percent = 100;
-    while (committed < NumCells - 8) begin
+    while (committed_ahead() < level - 8) begin
       for (int l = 0; l < NumLanes; l++) begin
         force_channel[l] = l + NumLanes * (spread % (NumChannels / NumLanes));
         force_commit[l]  = 0;
-        force_cells[l]   = smaller(4, (NumCells - 8 - committed) / 2);
+        force_cells[l]   = smaller(4, (level - 8 - committed_ahead()) / 2);
         if (force_cells[l] < 1) force_cells[l] = 1;
       end
       spread++;
       step();
     end
     for (int l = 0; l < NumLanes; l++) force_channel[l] = -1;
-    while (committed < NumCells - 1) begin
+    while (committed_ahead() < level) begin
       force_channel[0] = 0;
       force_cells[0]   = 1;
       force_commit[0]  = 0;
       step();
     end
+    force_channel[0] = -1;
+  endtask
+
+  // fill the pool to the total and check that every cell was handed out once
+  task automatic fill_pool(input int last_lane);
+    fill_to(NumCells - 1);
+
+    // every granted cell is written first, so both lanes are idle at the race
+    while (writes_pending()) step();
+    repeat (2) step();
 
     // both lanes ask for the last cell, lane 0 wins
     force_channel[0] = 0;
@@ -713,6 +937,28 @@ module tb_buf;
     joins_on = 1;
   endtask
 
+  // raise and lower a reservation on an idle channel, and find the scan from the lowering
+  task automatic find_scan(input int channel);
+    channel_cfg[channel].reserve_cells = 8;
+    channel_cfg[channel].cap_cells = (CellW + 1)'(NumCells);
+    force_channel[channel%NumLanes] = channel;
+    force_commit[channel%NumLanes] = 1;
+    step();
+    force_channel[channel%NumLanes] = -1;
+    repeat (3) step();
+    if (reserve_now[channel] != 8) fail("model did not take the raise");
+    channel_cfg[channel].reserve_cells = 0;
+    force_channel[channel%NumLanes] = channel;
+    force_commit[channel%NumLanes] = 1;
+    step();
+    force_channel[channel%NumLanes] = -1;
+    calibrate_channel = channel;
+    calibrate_drop = 8;
+    repeat (NumChannels + 4) step();
+    if (scan_phase < 0)
+      fail($sformatf("a lowered reservation of idle channel %0d was never applied", channel));
+  endtask
+
   task automatic reset_block(input int hold_cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -735,6 +981,7 @@ module tb_buf;
     commits_on = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    find_scan(0);
 
     // reset with cells held, then the whole pool must be free again
     commit_all(0, NumCells);
@@ -745,6 +992,7 @@ module tb_buf;
     $display("reset with %0d cells held", held.num());
     reset_block(3);
     check_counts();
+    find_scan(3);
     commit_all(0, NumCells);
     fill_pool(0);
     drain_all();
@@ -760,7 +1008,7 @@ module tb_buf;
     bank_conflicts = 0;
     read_holdoffs  = 0;
     begin
-      int taken_before = data_checks;
+      automatic int taken_before = data_checks;
       longint start_step;
       holds_on = 1;
       commits_on = 0;
@@ -786,12 +1034,13 @@ module tb_buf;
     commit_all(0, NumCells);
     fill_pool(0);
     begin
-      int clipped_before = raises_clipped;
+      automatic int clipped_before = raises_clipped;
       channel_cfg[5].reserve_cells = 1000;
       force_channel[1] = 5;
       force_commit[1] = 1;
       step();
       force_channel[1] = -1;
+      repeat (2) step();
       if (raises_clipped != clipped_before + 1) fail("a raise into a full pool was not clipped");
     end
     drain_all();
@@ -806,13 +1055,59 @@ module tb_buf;
     force_channel[0] = -1;
     repeat (3) step();
 
-    // a reservation lowered while the use is already below it is released at the commit
+    // a lowered reservation on a channel without cells is released within one scan
     channel_cfg[6].reserve_cells = 0;
     force_channel[0] = 6;
     force_commit[0] = 1;
     step();
     force_channel[0] = -1;
+    repeat (NumChannels + 2) step();
+    if (reserve_now[6] != 0) fail("model kept a lowered reservation past one scan");
+
+    // a raise into a pool in use is clipped at the total less the committed count
+    commit_all(0, NumCells);
+    fill_to(NumCells - 100);
     repeat (3) step();
+    begin
+      automatic int floor = larger(use_count[5], reserve_now[5]);
+      automatic int room = NumCells - committed;
+      automatic int clipped_before = raises_clipped;
+      channel_cfg[5].reserve_cells = (CellW + 1)'(floor + 1000);
+      force_channel[1] = 5;
+      force_commit[1] = 1;
+      step();
+      force_channel[1] = -1;
+      repeat (3) step();
+      if (raises_clipped != clipped_before + 1 || reserve_now[5] != floor + room ||
+          committed != NumCells)
+        fail($sformatf(
+             "raise to %0d over a share of %0d with %0d free became %0d",
+             floor + 1000,
+             floor,
+             room,
+             reserve_now[5]
+             ));
+
+      // The raised reservation is granted and another channel is refused. Each asks alone once
+      // every granted cell is written, because the free cells left at the total can all sit in
+      // one bank, and then the supply check grants only a lane whose other lane is idle.
+      while (writes_pending()) step();
+      repeat (2) step();
+      force_channel[1] = 5;
+      force_cells[1]   = 4;
+      force_commit[1]  = 0;
+      step();
+      force_channel[1] = -1;
+      if (expect_grant[1] != 1) fail("a hold within the raised reservation was refused");
+      force_channel[0] = 2;
+      force_cells[0]   = 1;
+      force_commit[0]  = 0;
+      step();
+      force_channel[0] = -1;
+      if (expect_grant[0] != 0) fail("a hold outside any reservation was granted at the total");
+    end
+    drain_all();
+    commit_all(0, NumCells);
 
     // random holds, commits, writes, joins, reads and frees, with the pool often near the total
     commits_on = 1;
@@ -829,15 +1124,48 @@ module tb_buf;
       largest_hold = round < 3 ? 6 : 12;
       repeat (12000) step();
     end
-    $display("random: %0d grants, %0d refused at reserve plus cap, %0d refused at the total",
-             grants, refused_cap, refused_total);
+    $display(
+        "random: %0d grants, %0d refused at reserve plus cap, %0d refused at the total, %0d refused for bank supply, %0d granted with the other lane idle",
+        grants, refused_cap, refused_total, refused_supply, idle_grants);
     $display("random: %0d clipped raises, %0d lowered settings followed the use, %0d shadow writes",
              raises_clipped, lowered_followed, shadow_only);
-    $display("random: %0d bank conflicts, %0d read holdoffs, %0d links and %0d cells checked",
-             bank_conflicts, read_holdoffs, link_checks, data_checks);
+    $display(
+        "random: %0d bank conflicts, %0d read holdoffs, %0d links and %0d cells checked, longest read wait %0d cycles",
+        bank_conflicts, read_holdoffs, link_checks, data_checks, longest_wait);
     if (refused_cap == 0 || refused_total == 0 || raises_clipped == 0 || lowered_followed == 0 ||
         bank_conflicts == 0 || read_holdoffs == 0 || joins == 0 || shadow_only == 0)
       fail("random traffic missed a quota, bank or link case");
+
+    // both lanes at full rate again, with lane 1 reading lane 0's bank whenever it can
+    drain_all();
+    commit_all(0, NumCells);
+    begin
+      int taken_before;
+      longint start_step;
+      holds_on = 1;
+      commits_on = 0;
+      reads_on = 1;
+      joins_on = 1;
+      join_percent = 30;
+      hold_percent = 100;
+      largest_hold = 1;
+      write_percent = 100;
+      read_percent = 100;
+      bank_conflicts = 0;
+      read_holdoffs = 0;
+      longest_wait = 0;
+      clash_reads = 1;
+      start_step = step_count;
+      taken_before = data_checks;
+      repeat (10000) step();
+      clash_reads = 0;
+      $display(
+          "same bank: %0d cells read in %0d cycles, %0d bank conflicts, %0d holdoffs, longest read wait %0d cycles",
+          data_checks - taken_before, step_count - start_step, bank_conflicts, read_holdoffs,
+          longest_wait);
+      if (bank_conflicts < 1000) fail("same-bank reads met too few bank conflicts");
+    end
+    drain_all();
 
     $display("TEST PASSED");
     $finish;

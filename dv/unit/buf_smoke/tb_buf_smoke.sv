@@ -110,6 +110,30 @@ module tb_buf_smoke;
   pending_t pending_next[NumLanes];
   int settle = 0;
   int early_refusals = 0;
+  int supply_refusals = 0;
+
+  // bank supply: free cells per bank and cells granted but not written, now, one cycle back and
+  // two cycles back
+  localparam int NumBanks = CFG.num_banks;
+  localparam int BankRows = NumCells / NumBanks;
+  int bank_free[NumBanks];
+  int bank_free_before[NumBanks];
+  int bank_free_seen[NumBanks];
+  int unwritten = 0;
+  int unwritten_before = 0;
+  int unwritten_seen = 0;
+  int granted_last = 0;
+
+  // the free cells outside the bank with the most, less the cells granted and not yet written
+  function automatic int supply_seen();
+    int sum = 0;
+    int most = 0;
+    for (int b = 0; b < NumBanks; b++) begin
+      sum += bank_free_seen[b];
+      most = max2(most, bank_free_seen[b]);
+    end
+    return sum - most - unwritten_seen;
+  endfunction
 
   // applied at the clock edge, from the state before it
   task automatic apply_pending();
@@ -208,6 +232,7 @@ module tb_buf_smoke;
 
   bit reads_on = 1'b1;
   bit holds_on = 1'b1;
+  bit lane_holds[NumLanes] = '{default: 1'b1};
   bit commits_on = 1'b1;
   int hold_percent = 30;
   int max_hold = 4;
@@ -251,6 +276,14 @@ module tb_buf_smoke;
   // one cycle of stimulus, driven after the falling edge and checked before the rising edge
   task automatic step();
     int grant_cells[NumLanes];
+    bit count_ok[NumLanes];
+    bit hold_asked[NumLanes];
+    bit idle[NumLanes];
+    int asked[NumLanes];
+    int supply;
+    int granted_now;
+    int write_address[NumLanes];
+    int free_address[NumLanes];
     bit load[NumLanes];
     int load_reserve[NumLanes];
     int load_cap[NumLanes];
@@ -268,7 +301,8 @@ module tb_buf_smoke;
     for (int l = 0; l < NumLanes; l++) begin
       freed[l] = frees[l].size() != 0;
       if (freed[l]) begin
-        cell_free_valid[l]   = 1'b1;
+        free_address[l] = frees[l][0];
+        cell_free_valid[l] = 1'b1;
         cell_free[l].address = CellW'(frees[l][0]);
         cell_free[l].channel = ChannelW'(cells[frees[l][0]].channel);
       end
@@ -286,7 +320,7 @@ module tb_buf_smoke;
           load_reserve[l] = int'(channel_cfg[force_commit].reserve_cells);
           load_cap[l] = int'(channel_cfg[force_commit].cap_cells);
         end
-      end else if (holds_on && $urandom_range(0, 99) < hold_percent) begin
+      end else if (holds_on && lane_holds[l] && $urandom_range(0, 99) < hold_percent) begin
         int channel;
         channel = l * LaneChannels + $urandom_range(0, LaneChannels - 1);
         quota_valid[l] = 1'b1;
@@ -356,6 +390,9 @@ module tb_buf_smoke;
     ahead = 0;
     for (int l = 0; l < NumLanes; l++) begin
       grant_cells[l] = 0;
+      count_ok[l] = 1'b0;
+      hold_asked[l] = 1'b0;
+      idle[l] = holds[l].size() == 0;
       pending_next[l] = '{default: 0};
       pending_next[l].free = cell_free_valid[l];
       pending_next[l].free_channel = int'(cell_free[l].channel);
@@ -368,36 +405,20 @@ module tb_buf_smoke;
           int reserve_room;
           int cap_room;
           bit own;
-          bit expect_grant;
           cells_asked = int'(quota[l].cells);
           own = pending[l].grant && pending[l].channel == channel;
           reserve_room = own ? pending[l].reserve_room : max2(reserve[channel] - used[channel], 0);
           cap_room = own ? pending[l].cap_room : reserve[channel] + cap[channel] - used[channel];
-          expect_grant = cells_asked <= cap_room && (cells_asked <= reserve_room ||
+          hold_asked[l] = 1'b1;
+          asked[l] = cells_asked;
+          count_ok[l] = cells_asked <= cap_room && (cells_asked <= reserve_room ||
               cells_asked + charges + ahead <= reserve_room + NumCells - committed);
-          if (quota_grant[l] !== expect_grant) begin
-            fail($sformatf(
-                 "lane %0d channel %0d hold of %0d: grant %0b, model %0b",
-                 l,
-                 channel,
-                 quota[l].cells,
-                 quota_grant[l],
-                 expect_grant
-                 ));
+          if (!count_ok[l] && cells_asked <= cap_room &&
+              cells_asked <= reserve_room + NumCells - committed - charges) begin
+            early_refusals++;
           end
-          if (expect_grant) begin
-            grant_cells[l] = cells_asked;
-            granted++;
-          end else begin
-            refused++;
-            if (cells_asked <= cap_room &&
-                cells_asked <= reserve_room + NumCells - committed - charges) begin
-              early_refusals++;
-            end
-          end
-          pending_next[l].grant = expect_grant;
           pending_next[l].cells = cells_asked;
-          pending_next[l].charge = expect_grant ? max2(cells_asked - reserve_room, 0) : 0;
+          pending_next[l].charge = max2(cells_asked - reserve_room, 0);
           pending_next[l].reserve_room = max2(reserve_room - cells_asked, 0);
           pending_next[l].cap_room = cap_room - cells_asked;
           ahead += cells_asked;
@@ -411,11 +432,47 @@ module tb_buf_smoke;
       end
     end
 
+    // bank supply, lane 1 first, because lane 0 may use its idle case only when lane 1 is not
+    // granted
+    supply = supply_seen();
+    for (int l = NumLanes - 1; l >= 0; l--) begin
+      if (hold_asked[l]) begin
+        bit expect_grant;
+        int asked_below;
+        bit other_idle;
+        asked_below = l == 1 && hold_asked[0] ? asked[0] : 0;
+        other_idle = l == 1 ? idle[0] && !hold_asked[0] : idle[1] && grant_cells[1] == 0;
+        expect_grant = count_ok[l] && (asked[l] + granted_last + asked_below <= supply ||
+            other_idle);
+        if (count_ok[l] && !expect_grant) supply_refusals++;
+        if (quota_grant[l] !== expect_grant) begin
+          fail($sformatf(
+               "lane %0d channel %0d hold of %0d: grant %0b, model %0b (supply %0d)",
+               l,
+               quota[l].channel,
+               quota[l].cells,
+               quota_grant[l],
+               expect_grant,
+               supply
+               ));
+        end
+        if (expect_grant) begin
+          grant_cells[l] = asked[l];
+          granted++;
+        end else begin
+          refused++;
+          pending_next[l].charge = 0;
+        end
+        pending_next[l].grant = expect_grant;
+      end
+    end
+
     // cells handed to the writes
     for (int l = 0; l < NumLanes; l++) begin
       if (cell_write_valid[l]) begin
         int address;
         address = int'(cell_write_cell[l]);
+        write_address[l] = address;
         if (address >= NumCells || cells.exists(address)) begin
           fail($sformatf("lane %0d was given address %0d, which is allocated", l, address));
         end
@@ -472,7 +529,7 @@ module tb_buf_smoke;
     for (int l = 0; l < NumLanes; l++) begin
       if (cell_write_valid[l]) begin
         int address;
-        address = int'(cell_write_cell[l]);
+        address = write_address[l];
         cells[address] = '{
             channel: holds[l][0].channel,
             content: cell_write[l].content,
@@ -508,6 +565,23 @@ module tb_buf_smoke;
       end
     end
     if (cells.num() > max_allocated) max_allocated = cells.num();
+
+    // the supply registers move on by one cycle
+    granted_now = 0;
+    for (int l = 0; l < NumLanes; l++) begin
+      granted_now += grant_cells[l];
+      if (cell_write_valid[l]) begin
+        bank_free[write_address[l]%NumBanks]--;
+        unwritten--;
+      end
+      if (freed[l]) bank_free[free_address[l]%NumBanks]++;
+    end
+    unwritten += granted_now;
+    bank_free_seen = bank_free_before;
+    bank_free_before = bank_free;
+    unwritten_seen = unwritten_before;
+    unwritten_before = unwritten;
+    granted_last = granted_now;
   endtask
 
   // reads served from a bank's write queue
@@ -585,6 +659,11 @@ module tb_buf_smoke;
       read_waiting[l] = 1'b0;
       side_holds[l]   = 0;
     end
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_free[b] = BankRows;
+      bank_free_before[b] = BankRows;
+      bank_free_seen[b] = BankRows;
+    end
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -626,6 +705,19 @@ module tb_buf_smoke;
       step();
       check_counts();
     end
+
+    // Near the total the free cells can sit in one bank, where the supply check lets only a lane
+    // whose other lane is idle hold, so lane 0 finishes the fill alone.
+    holds_on = 1'b0;
+    while (holds[0].size() != 0 || holds[1].size() != 0) step();
+    holds_on = 1'b1;
+    lane_holds[1] = 1'b0;
+    refused = 0;
+    while (refused < 200) begin
+      step();
+      check_counts();
+    end
+    lane_holds[1] = 1'b1;
     holds_on = 1'b0;
     while (holds[0].size() != 0 || holds[1].size() != 0) step();
     repeat (4) step();
@@ -634,7 +726,8 @@ module tb_buf_smoke;
       int used_sum;
       used_sum = 0;
       for (int c = 0; c < NumChannels; c++) used_sum += used[c];
-      $display("fill phase: %0d cells allocated, committed %0d", cells.num(), committed);
+      $display("fill phase: %0d cells allocated, committed %0d, %0d refusals for bank supply",
+               cells.num(), committed, supply_refusals);
       if (committed != NumCells) fail("the pool did not fill to the total");
       if (cells.num() != used_sum) fail("allocated cells differ from the granted use");
       if (cells.num() < NumCells - 16 * NumChannels) fail("the pool filled short of its total");
