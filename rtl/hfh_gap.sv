@@ -691,24 +691,78 @@ module hfh_gap #(
     end
   end
 
-  // link writes go out at once when the queue is empty, and queued ones hold off reads of
-  // the chains until they are written
+  // A command's link writes go out at once when the queue is empty, and queued ones hold off reads
+  // of the chains until they are written. A hold's link names the cell hfh_buf allocated in the
+  // same cycle, so it always goes through the queue. The direct links are worked out again from
+  // the command alone, because the shared placement logic would still carry cell_write_cell_i to
+  // link_write_o in timing even though a hold and a command never apply in one cycle.
   logic             link_direct;
   logic [CellW-1:0] link_direct_address;
   logic [CellW-1:0] link_direct_next;
+  logic             cmd_link_push       [2];
+  logic [CellW-1:0] cmd_link_address    [2];
+  logic [CellW-1:0] cmd_link_next       [2];
 
   assign link_busy = link_count_q != '0;
 
   always_comb begin
+    logic [SlotW-1:0] slot;
+    logic [SlotW-1:0] slot_next;
+    logic             bank;
+    slot      = run_of(cmd_q.slot);
+    slot_next = run_of(cmd_q.slot_next);
+    bank      = cmd_q.slot[SlotW-1];
+    for (int unsigned k = 0; k < 2; k++) begin
+      cmd_link_push[k]    = 1'b0;
+      cmd_link_address[k] = '0;
+      cmd_link_next[k]    = '0;
+    end
+
+    if (cmd_q.op == GAP_COMMIT) begin
+      case (cmd_q.place)
+        PLACE_DRAIN: begin
+          cmd_link_push[0]    = list_valid[cmd_channel][bank];
+          cmd_link_address[0] = list_tail[cmd_channel][bank];
+          cmd_link_next[0]    = piece.head;
+        end
+        PLACE_APPEND: begin
+          cmd_link_push[0]    = run_valid_q[cmd_channel][slot];
+          cmd_link_address[0] = cmd_word[slot].tail;
+          cmd_link_next[0]    = piece.head;
+        end
+        PLACE_PREPEND: begin
+          cmd_link_push[1]    = run_valid_q[cmd_channel][slot];
+          cmd_link_address[1] = piece.tail;
+          cmd_link_next[1]    = cmd_word[slot].head;
+        end
+        PLACE_JOIN: begin
+          cmd_link_push[0]    = run_valid_q[cmd_channel][slot];
+          cmd_link_address[0] = cmd_word[slot].tail;
+          cmd_link_next[0]    = piece.head;
+          cmd_link_push[1]    = run_valid_q[cmd_channel][slot_next];
+          cmd_link_address[1] = piece.tail;
+          cmd_link_next[1]    = cmd_word[slot_next].head;
+        end
+        default: begin
+        end
+      endcase
+    end else if (cmd_q.op == GAP_DRAIN) begin
+      cmd_link_push[0]    = run_valid_q[cmd_channel][slot] && list_valid[cmd_channel][bank];
+      cmd_link_address[0] = list_tail[cmd_channel][bank];
+      cmd_link_next[0]    = cmd_word[slot].head;
+    end
+  end
+
+  always_comb begin
     link_direct = 1'b0;
-    link_direct_address = link_address[0];
-    link_direct_next = link_next[0];
-    if (link_count_q == '0 && apply_any) begin
+    link_direct_address = cmd_link_address[0];
+    link_direct_next = cmd_link_next[0];
+    if (link_count_q == '0 && cmd_apply) begin
       for (int k = 1; k >= 0; k--) begin
-        if (link_push[k]) begin
+        if (cmd_link_push[k]) begin
           link_direct = 1'b1;
-          link_direct_address = link_address[k];
-          link_direct_next = link_next[k];
+          link_direct_address = cmd_link_address[k];
+          link_direct_next = cmd_link_next[k];
         end
       end
     end
@@ -751,6 +805,18 @@ module hfh_gap #(
   assign link_write_o.address = link_count_q != '0 ? link_queue_address_q[0] : link_direct_address;
   assign link_write_o.next    = link_count_q != '0 ? link_queue_next_q[0] : link_direct_next;
 
+  // a held item brings its cells to the drain list, and runs and commit pieces bring none
+  logic [7:0] append_cells;
+
+  always_comb begin
+    logic [LengthW-1:0] cells;
+    cells = (place_hold.flit.item.length + LengthW'(BeatBytes - 1)) / LengthW'(BeatBytes);
+    append_cells = '0;
+    if (apply_hold) begin
+      append_cells = (cells == '0) ? 8'd1 : ((cells > LengthW'(8'hff)) ? 8'hff : 8'(cells));
+    end
+  end
+
   // drain engine, discards and reports
   hfh_gap_drain #(
       .CFG(CFG)
@@ -764,6 +830,7 @@ module hfh_gap #(
       .append_tail_i(append_chain.tail),
       .append_position_i(append_position),
       .append_epoch_i(append_epoch),
+      .append_cells_i(append_cells),
       .list_valid_o(list_valid),
       .list_head_o(list_head),
       .list_tail_o(list_tail),
@@ -867,6 +934,14 @@ module hfh_gap #(
 
   link_queue_never_overflows_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !link_overflow);
+
+  for (genvar k = 0; k < 2; k++) begin : gen_link_check
+    command_links_match_placement_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cmd_apply |-> cmd_link_push[k] == link_push[k] &&
+            (!link_push[k] || (cmd_link_address[k] == link_address[k] &&
+                               cmd_link_next[k] == link_next[k])));
+  end
 
   commit_piece_in_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

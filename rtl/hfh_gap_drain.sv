@@ -19,6 +19,7 @@ module hfh_gap_drain #(
     input  logic [    hfh_pkg::CellW-1:0] append_tail_i,
     input  logic [hfh_pkg::PositionW-1:0] append_position_i,
     input  logic [   hfh_pkg::EpochW-1:0] append_epoch_i,
+    input  logic [                   7:0] append_cells_i,
     output logic [                   1:0] list_valid_o     [NumChannels],
     output logic [    hfh_pkg::CellW-1:0] list_head_o      [NumChannels][2],
     output logic [    hfh_pkg::CellW-1:0] list_tail_o      [NumChannels][2],
@@ -87,7 +88,10 @@ module hfh_gap_drain #(
   localparam int unsigned BudgetW = $clog2(Budget + 1);
   localparam int unsigned StallLimit = 2048;
   localparam int unsigned StallW = $clog2(StallLimit + 1);
+  localparam int unsigned PauseTurn = 1024;
+  localparam int unsigned TurnW = $clog2(PauseTurn);
   localparam int unsigned CellsW = 8;
+  localparam int unsigned CreditW = 10;
   localparam logic [PositionW-1:0] One = 1;
 
   function automatic logic [PositionW-1:0] position_mask(input logic [3:0] bytes);
@@ -177,6 +181,10 @@ module hfh_gap_drain #(
   logic           [      StallW-1:0] stall_count_q  [   NumRings];
   logic                              ring_holds_q   [   NumRings];
   logic                              paused         [NumChannels];
+  logic                              held           [NumChannels];
+  logic                              turn_due_q     [NumChannels];
+  logic           [       TurnW-1:0] turn_count_q;
+  logic           [     CreditW-1:0] credit_q       [NumChannels];
 
   logic                              ready_channel  [NumChannels];
   logic                              pick_found;
@@ -217,14 +225,65 @@ module hfh_gap_drain #(
     end
   end
 
+  // A held channel with cells waiting gets one drain turn in every PauseTurn cycles, so a drain
+  // behind a ring that keeps writing records but stays backlogged still finishes. The turn ends
+  // at the first cell the engine takes, and the engine then completes that item and leaves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_count_q <= '0;
+    end else begin
+      turn_count_q <= turn_count_q + 1'b1;
+    end
+  end
+
   for (genvar c = 0; c < NumChannels; c++) begin : gen_pause
     always_comb begin
-      paused[c] = 1'b0;
+      held[c] = 1'b0;
       for (int unsigned r = 0; r < NumRings; r++) begin
         if (subscription_i[c].ring_mask[r] && ring_holds_q[r]) begin
-          paused[c] = 1'b1;
+          held[c] = 1'b1;
         end
       end
+      paused[c] = held[c] && !turn_due_q[c] && credit_q[c] == '0;
+    end
+
+    // Cells that join the current list of a held channel are credited, and each cell the engine
+    // takes spends one, so the pause holds back what the list held and never what arrives behind
+    // it. Otherwise a channel that overloads its own ring would hold its live messages in the
+    // buffer until the quota refuses them.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[c] <= '0;
+      end else begin
+        logic [CreditW:0] credit;
+        credit = {1'b0, credit_q[c]};
+        if (engine_take && channel_q == ChannelAddrW'(c) && credit != '0) begin
+          credit = credit - 1'b1;
+        end
+        if (append_valid_i && append_channel_i == ChannelAddrW'(c) && append_bank_i == bank_q[c]) begin
+          credit = credit + (CreditW + 1)'(append_cells_i);
+        end
+        if (!held[c]) begin
+          credit_q[c] <= '0;
+        end else if (credit[CreditW]) begin
+          credit_q[c] <= '1;
+        end else begin
+          credit_q[c] <= credit[CreditW-1:0];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        turn_due_q[c] <= 1'b0;
+      end else if (engine_take && channel_q == ChannelAddrW'(c)) begin
+        turn_due_q[c] <= 1'b0;
+      end else if (turn_count_q == '1) begin
+        turn_due_q[c] <= held[c] && list_valid_q[c][bank_q[c]];
+      end
+    end
+
+    always_comb begin
       ready_channel[c] = list_valid_q[c][bank_q[c]] && !paused[c] &&
           !(stop_valid_i && stop_channel_i == ChannelAddrW'(c));
     end
@@ -384,7 +443,7 @@ module hfh_gap_drain #(
   // returned cells become flits and are freed
   always_comb begin
     logic [ProfileW-1:0] profile;
-    returned            = cell_data_valid_i && tag_valid_q[1];
+    returned            = tag_valid_q[1];
     returned_tag        = tag_q[1];
     profile             = channel_profile_i[returned_tag.channel];
     return_mask         = position_mask(profile_i[profile].sequence_bytes);
@@ -528,12 +587,14 @@ module hfh_gap_drain #(
   // list state, per channel
   for (genvar c = 0; c < NumChannels; c++) begin : gen_list
     logic appended;
+    logic appended_current;
     logic taken;
     logic swapped;
     logic flushed;
     logic emitted;
 
     assign appended = append_valid_i && append_channel_i == ChannelAddrW'(c);
+    assign appended_current = appended && append_bank_i == bank_q[c];
     assign taken = engine_take && channel_q == ChannelAddrW'(c);
     assign swapped = swap_valid_i && swap_channel_i == ChannelAddrW'(c);
     assign flushed = flush_valid_i && flush_channel_i == ChannelAddrW'(c);
@@ -575,6 +636,10 @@ module hfh_gap_drain #(
             epoch_q[c]    <= append_epoch_i;
           end
           valid[append_bank_i] = 1'b1;
+        end
+
+        // a report is about the current list, so an append to the pending bank leaves it
+        if (appended_current) begin
           report_q[c] <= 1'b0;
         end
 
@@ -593,9 +658,10 @@ module hfh_gap_drain #(
           bank_q[c]     <= !bank;
           position_q[c] <= swap_position_i;
           epoch_q[c]    <= swap_epoch_i;
+          report_q[c]   <= 1'b0;
         end
 
-        if (report_set && report_set_channel == ChannelAddrW'(c) && !appended) begin
+        if (report_set && report_set_channel == ChannelAddrW'(c) && !appended_current) begin
           report_q[c] <= 1'b1;
         end else if (emitted) begin
           report_q[c] <= 1'b0;
@@ -636,6 +702,12 @@ module hfh_gap_drain #(
       report_valid_o && !report_ready_i |=> report_valid_o && $stable(
       report_o
   ));
+
+  // the old session's list must be drained out before its bank is left
+  swap_after_current_list_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      swap_valid_i |-> !list_valid_q[swap_channel_i][bank_q[swap_channel_i]] &&
+          !(active_q && channel_q == swap_channel_i));
 
   no_read_while_links_pending_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) engine_want |-> !link_busy_i);

@@ -14,6 +14,7 @@ module tb_gap_smoke;
   localparam int GapWindow = 2;
   localparam int ScanCycles = NumChannels * 5 / 2;
   localparam int PauseLimit = 2048;
+  localparam int PauseTurn = 1024;
   localparam int WatchdogCycles = 400000;
 
   logic                             clk;
@@ -211,6 +212,16 @@ module tb_gap_smoke;
     ops[channel/LaneChannels].push_back(op);
   endtask
 
+  // a hold of a given epoch, for the session change
+  task automatic push_session_hold(input hfh_place_e place, input int channel, input int position,
+                                   input int slot, input int epoch);
+    op_t op;
+    push_hold(place, channel, position, slot, 0, 1'b0);
+    op = ops[channel/LaneChannels].pop_back();
+    op.hold.epoch = 8'(epoch);
+    ops[channel/LaneChannels].push_back(op);
+  endtask
+
   task automatic push_command(input hfh_gap_cmd_t command);
     op_t op;
     op.is_hold = 1'b0;
@@ -243,6 +254,7 @@ module tb_gap_smoke;
   gap_t gaps                    [Channels] [$];
   int   slot_freed              [Channels] [4];
   int   next_out                [Channels];
+  int   channel_epoch           [Channels];
   int   timer_start             [Channels] [4];
   int   timer_stopped           [Channels] [4];
   int   stale_events = 0;
@@ -543,6 +555,7 @@ module tb_gap_smoke;
 
   // drained items against the channel model
   int drain_percent = 60;
+  int flushed_channel = -1;
   int drain_left[NumLanes];
   int drain_channel[NumLanes];
   int drain_position[NumLanes];
@@ -561,6 +574,7 @@ module tb_gap_smoke;
           if (drain_left[l] != 0) fail("drain item started inside another");
           c = int'(drain_flit[l].item.channel);
           if (c >= Channels) fail("drain item of an unused channel");
+          if (c == flushed_channel) fail($sformatf("channel %0d drained after its flush", c));
           if (int'(drain_flit[l].item.position) != next_out[c]) begin
             fail($sformatf(
                  "channel %0d drains position %0d, %0d expected",
@@ -571,8 +585,8 @@ module tb_gap_smoke;
           end
           if (int'(drain_flit[l].item.length) != message_length(
                   c, next_out[c]
-              ) || drain_flit[l].item.epoch != 8'd1 || drain_flit[l].item.kind != KIND_MESSAGE ||
-                  int'(drain_flit[l].item.index) != next_out[c] % 7 ||
+              ) || drain_flit[l].item.epoch != 8'(channel_epoch[c]) || drain_flit[l].item.kind !=
+                  KIND_MESSAGE || int'(drain_flit[l].item.index) != next_out[c] % 7 ||
                   drain_flit[l].item.timestamp != TimeW'(next_out[c] * 3 + c)) begin
             fail($sformatf("channel %0d position %0d drained with wrong fields", c, next_out[c]));
           end
@@ -669,6 +683,16 @@ module tb_gap_smoke;
     end
   endtask
 
+  task automatic wait_drained(input int channel);
+    int waited;
+    waited = 0;
+    while (draining[channel]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 20000) fail($sformatf("channel %0d never reported its drain", channel));
+    end
+  endtask
+
   task automatic wait_quiet();
     int quiet;
     quiet = 0;
@@ -717,6 +741,7 @@ module tb_gap_smoke;
       high[c] = 0;
       draining[c] = 1'b0;
       next_out[c] = 0;
+      channel_epoch[c] = 1;
       last_drain_cycle[c] = 0;
       for (int s = 0; s < 4; s++) begin
         slot_freed[c][s] = 0;
@@ -822,12 +847,15 @@ module tb_gap_smoke;
     end
 
     // drain pause: channel 0 holds a run behind a gap while its ring is backlogged, and the ring
-    // writes a record every 100 cycles and then stops
+    // writes a record every 100 cycles and then stops. While the ring makes progress the drain
+    // gets one or two items per pause turn.
     begin
       int c;
       int base;
       int closed_at;
       int stopped_at;
+      int at_stop;
+      int turned;
       int resumed;
       c = 0;
       base = Positions;
@@ -844,47 +872,182 @@ module tb_gap_smoke;
       while (cycle - closed_at < 3 * PauseLimit) begin
         @(negedge clk);
         ring_record[c%NumRings] = (cycle - closed_at) % 100 == 99;
-        if (next_out[c] > base + 1)
-          fail("a drain was sent to a backlogged ring that makes progress");
+      end
+      turned = next_out[c] - (base + 1);
+      if (turned < 3 * PauseLimit / PauseTurn - 1 || turned > 2 * (3 * PauseLimit / PauseTurn)) begin
+        fail($sformatf(
+             "%0d items drained in %0d cycles to a backlogged ring that makes progress",
+             turned,
+             3 * PauseLimit
+             ));
       end
       ring_record[c%NumRings] = 1'b0;
       stopped_at = cycle;
+      at_stop = next_out[c];
       while (next_out[c] != base + 41 && cycle - stopped_at < 3 * PauseLimit) begin
         @(negedge clk);
-        if (next_out[c] > base + 1 && cycle - stopped_at < PauseLimit - 100) begin
+        if (next_out[c] - at_stop > 2 * (PauseLimit / PauseTurn) &&
+            cycle - stopped_at < PauseLimit - 100) begin
           fail("the drain resumed before its ring went the limit without a record");
         end
       end
       resumed = last_drain_cycle[c] - stopped_at;
       $display(
-          "drain pause: held %0d cycles while the ring wrote records, then the list of 40 items finished %0d cycles after its last record",
-          3 * PauseLimit, resumed);
+          "drain pause: %0d items in %0d cycles while the ring wrote records, then the list of 40 items finished %0d cycles after its last record",
+          turned, 3 * PauseLimit, resumed);
       if (next_out[c] != base + 41) fail("the drain never finished after its ring stopped");
       if (resumed > PauseLimit + 200) fail("the drain waited too long for a ring that stopped");
       ring_backlog[c%NumRings] = 1'b0;
       wait_quiet();
     end
 
-    // a channel flush frees its runs
+    // session change with the second bank: nothing of the pending bank drains before
+    // GAP_BANK_SWAP, and its list then drains from the swap's position with the swap's epoch
     begin
       int c;
+      int first;
+      int last;
+      hfh_gap_cmd_t command;
+      c = 2;
+      first = 1000;
+      @(negedge clk);
+      #2;
+
+      // old session: gaps at Positions + 6k with five held messages behind each, slots 0 to 2
+      for (int k = 0; k < 3; k++) begin
+        for (int p = Positions + 6 * k + 1; p <= Positions + 6 * k + 5; p++) begin
+          push_session_hold(PLACE_APPEND, c, p, k, 1);
+        end
+      end
+
+      // new session in bank 1: a committed packet, single holds and a run drained behind slot 5
+      for (int p = first; p < first + 4; p++) push_session_hold(PLACE_PROVISIONAL, c, p, 0, 2);
+      command = command_of(GAP_COMMIT, c, 4);
+      command.first = '0;
+      command.last = ProvisionalW'(3);
+      command.place = PLACE_DRAIN;
+      command.position = PositionW'(first);
+      command.epoch = 8'd2;
+      push_command(command);
+      for (int p = first + 4; p < first + 8; p++) push_session_hold(PLACE_DRAIN, c, p, 4, 2);
+      for (int p = first + 10; p < first + 14; p++) push_session_hold(PLACE_APPEND, c, p, 5, 2);
+      for (int p = first + 8; p < first + 10; p++) push_session_hold(PLACE_DRAIN, c, p, 6, 2);
+      command = command_of(GAP_DRAIN, c, 5);
+      command.position = PositionW'(first + 10);
+      command.epoch = 8'd2;
+      push_command(command);
+      wait_quiet();
+      repeat (200) @(negedge clk);
+      if (next_out[c] != Positions) fail("the pending bank drained before the swap");
+      if (u_buf.allocated_q == 0) fail("no cells held in the pending bank");
+
+      // The old session closes one lost gap and one drain at a time. Appends to the pending bank
+      // keep coming meanwhile and must not cancel the current list's reports.
+      last = first + 14;
+      for (int k = 0; k < 3; k++) begin
+        next_out[c] = Positions + 6 * k + 1;
+        expected[c] = Positions + 6 * k + 6;
+        draining[c] = 1'b1;
+        command = command_of(GAP_DRAIN, c, k);
+        command.position = PositionW'(Positions + 6 * k + 1);
+        push_command(command);
+        for (int i = 0; i < 10; i++) begin
+          push_session_hold(PLACE_DRAIN, c, last, 4, 2);
+          last++;
+        end
+        wait_drained(c);
+        if (next_out[c] != Positions + 6 * k + 6) fail("a pending item drained in the old session");
+      end
+      wait_quiet();
+
+      // the swap releases the pending list
+      next_out[c] = first;
+      expected[c] = last;
+      draining[c] = 1'b1;
+      channel_epoch[c] = 2;
+      command = command_of(GAP_BANK_SWAP, c, 0);
+      command.position = PositionW'(first);
+      command.epoch = 8'd2;
+      push_command(command);
+      wait_drained(c);
+      wait_quiet();
+
+      // bank 1 is current: an append to its empty list takes its own position, and bank 0
+      // now waits for the next swap
+      expected[c] = last + 2;
+      draining[c] = 1'b1;
+      for (int p = last; p < last + 2; p++) push_session_hold(PLACE_DRAIN, c, p, 4, 2);
+      for (int p = 2000; p < 2003; p++) push_session_hold(PLACE_DRAIN, c, p, 1, 3);
+      wait_drained(c);
+      wait_quiet();
+      repeat (200) @(negedge clk);
+      if (next_out[c] != last + 2) fail("bank 0 drained while bank 1 was current");
+      next_out[c] = 2000;
+      expected[c] = 2003;
+      draining[c] = 1'b1;
+      channel_epoch[c] = 3;
+      command = command_of(GAP_BANK_SWAP, c, 0);
+      command.position = PositionW'(2000);
+      command.epoch = 8'd3;
+      push_command(command);
+      wait_drained(c);
+      wait_quiet();
+      if (next_out[c] != 2003) fail("the second swap left items behind");
+      if (u_buf.allocated_q != 0) fail("cells left allocated after the swaps");
+      high[c] = expected[c];
+      $display("bank swap: positions %0d to %0d drained in epoch 2 and %0d to %0d in epoch 3",
+               first, last + 1, 2000, 2002);
+    end
+
+    // A channel flush frees its runs, both drain lists and its share of the quota, with the drain
+    // list paused behind a backlogged ring. Channel 3 of the same lane holds a run meanwhile, so
+    // its placements fall in the cycles of the flush.
+    begin
+      int c;
+      int other;
       hfh_gap_cmd_t command;
       c = 1;
+      other = 3;
       @(negedge clk);
       #2;
       for (int k = 2; k <= 9; k += 2) begin
         pending.push_back('{channel: c, first: Positions + k, count: 2});
       end
       send_pending();
+      for (int p = 3000; p < 3002; p++) push_session_hold(PLACE_DRAIN, c, p, 4, 2);
+      for (int p = 3004; p < 3006; p++) push_session_hold(PLACE_APPEND, c, p, 6, 2);
       wait_quiet();
+      ring_backlog[c%NumRings] = 1'b1;
+      next_out[c] = 3100;
+      channel_epoch[c] = 2;
+      for (int p = 3100; p < 3106; p++) push_session_hold(PLACE_DRAIN, c, p, 0, 2);
+      while (ops[c/LaneChannels].size() != 0) @(negedge clk);
+      repeat (20) @(negedge clk);
       if (u_buf.allocated_q == 0) fail("no cells held before the flush");
       command = command_of(GAP_DISCARD, c, 0);
       command.all = 1'b1;
       push_command(command);
+      for (int p = 4000; p < 4008; p++) push_session_hold(PLACE_APPEND, other, p, 0, 1);
+      while (ops[c/LaneChannels].size() != 0) @(negedge clk);
+      flushed_channel = c;
       for (int s = 0; s < 4; s++) timer_running[c][s] = 1'b0;
+      repeat (300) @(negedge clk);
+      ring_backlog[c%NumRings] = 1'b0;
+      command = command_of(GAP_DISCARD, other, 0);
+      command.place = PLACE_APPEND;
+      push_command(command);
       wait_quiet();
       repeat (200) @(negedge clk);
-      if (u_buf.allocated_q != 0) fail("cells left allocated after the flush");
+      if (u_buf.allocated_q != 0 || channel_cells[c] != 0 || channel_cells[other] != 0) begin
+        fail($sformatf(
+             "%0d cells allocated after the flush, use of channel %0d is %0d and of channel %0d is %0d",
+             u_buf.allocated_q,
+             c,
+             channel_cells[c],
+             other,
+             channel_cells[other]
+             ));
+      end
     end
 
     $display("TEST PASSED");
