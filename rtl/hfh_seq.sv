@@ -63,7 +63,6 @@ module hfh_seq
   logic                                   reinject_valid;
   event_t                                 reinject;
   logic                                   release_port         [          2];
-  logic                                   parked               [          2];
   logic                                   copy_write;
   logic         [$clog2(NumChannels)-1:0] copy_channel;
   copy_t                                  copy;
@@ -131,7 +130,6 @@ module hfh_seq
       .dup_count_i           (dup_count),
       .reinject_i            (reinject),
       .release_i             (release_port),
-      .parked_i              (parked),
       .copy_write_i          (copy_write),
       .copy_channel_i        (copy_channel),
       .copy_i                (copy),
@@ -174,7 +172,6 @@ module hfh_seq
       .reinject_valid_o      (reinject_valid),
       .reinject_o            (reinject),
       .release_o             (release_port),
-      .parked_o              (parked),
       .enable_lines_o        (enable_lines),
       .enable_lines_channel_o(enable_lines_channel),
       .job_valid_o           (job_valid),

@@ -35,8 +35,6 @@ module hfh_seq_arb
     input  logic                    [   RunCountW-1:0] dup_count_i,
     input  hfh_seq_pkg::event_t                        reinject_i,
     input  logic                                       release_i             [               2],
-    // a port that waits for a session change does not hold back the other port
-    input  logic                                       parked_i              [               2],
     // copies written at write-back
     input  logic                                       copy_write_i,
     input  logic                    [ChannelAddrW-1:0] copy_channel_i,
@@ -82,12 +80,19 @@ module hfh_seq_arb
   logic                        copy_written_q   [NumChannels];
   logic         [ChannelW-1:0] blocked_channel_q[          2];
 
-  // duplicates still to be counted per port
+  // Duplicates that closes found, still to be counted, in a queue of batches per port. A batch
+  // is counted one per cycle in the cycles in which the port drops no counted head. The port
+  // stops taking descriptors only once two batches wait. A batch reaches the queue from stage U,
+  // so the events picked up to the cycle of the stop may add four more, which six entries hold.
   localparam int unsigned DupW = RunCountW + 1;
-  logic   [               DupW-1:0] dup_pending_q    [            2];
-  logic   [           ChannelW-1:0] dup_channel_q    [            2];
-  logic                             dup_line_q       [            2];
+  localparam int unsigned DupDepth = 6;
+  localparam int unsigned DupFillW = $clog2(DupDepth + 1);
+  logic   [               DupW-1:0] dup_pending_q    [            2] [DupDepth];
+  logic   [           ChannelW-1:0] dup_channel_q    [            2] [DupDepth];
+  logic                             dup_line_q       [            2] [DupDepth];
+  logic   [           DupFillW-1:0] dup_fill_q       [            2];
   logic                             dup_held         [            2];
+  logic                             dup_emit         [            2];
 
   // follow-up events
   event_t                           reinject_q       [ReinjectDepth];
@@ -219,9 +224,9 @@ module hfh_seq_arb
       other = 1 - p;
       other_visible = 1'b0;
       other_stamp = head_q[other].stamp;
-      if (head_valid_q[other] && !head_drop[other] && !(blocked_q[other] && parked_i[other])) begin
+      if (head_valid_q[other] && !head_drop[other]) begin
         other_visible = 1'b1;
-      end else if (port_desc_valid_i[other] && !(blocked_q[other] && parked_i[other])) begin
+      end else if (port_desc_valid_i[other]) begin
         other_visible = 1'b1;
         other_stamp   = port_desc_i[other].stamp;
       end
@@ -230,8 +235,7 @@ module hfh_seq_arb
       // a packet close of the other port is judged before later messages of its channel
       head_pick_ok[p] = head_valid_q[p] && !head_drop[p] && !blocked_q[p] && !other_first
           && (!head_beats[p] || verdict_room_i[p]) && !dup_held[p]
-          && !(blocked_q[other] && !parked_i[other]
-          && blocked_channel_q[other] == head_q[p].channel);
+          && !(blocked_q[other] && blocked_channel_q[other] == head_q[p].channel);
     end
   end
 
@@ -346,25 +350,40 @@ module hfh_seq_arb
     end
   end
 
-  // Duplicates dropped here are counted per port. Duplicates that a close found are counted
-  // one per cycle afterwards, and the port waits meanwhile, so the two never meet.
+  // Duplicates dropped here are counted per port, and the duplicates of a close fill the cycles
+  // in which the port drops no counted head.
   for (genvar p = 0; p < 2; p++) begin : gen_dup
-    logic add;
+    logic                add;
+    logic                pop;
+    logic [DupFillW-1:0] kept;
 
-    assign add = dup_valid_i && dup_port_i == p;
-    assign dup_held[p] = dup_pending_q[p] != '0 || add;
+    assign add = dup_valid_i && dup_port_i == p && dup_count_i != '0;
+    assign dup_held[p] = 32'(dup_fill_q[p]) >= 2;
+    assign dup_emit[p] = dup_fill_q[p] != '0 && !(head_drop[p] && head_counted[p]);
+    assign pop = dup_emit[p] && dup_pending_q[p][0] == DupW'(1);
+    assign kept = dup_fill_q[p] - DupFillW'(pop);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        dup_pending_q[p] <= '0;
-        dup_channel_q[p] <= '0;
-        dup_line_q[p]    <= 1'b0;
+        dup_fill_q[p] <= '0;
       end else begin
-        dup_pending_q[p] <= dup_pending_q[p] + (add ? DupW'(dup_count_i) : '0)
-            - DupW'(dup_pending_q[p] != '0);
-        if (add) begin
-          dup_channel_q[p] <= dup_channel_i;
-          dup_line_q[p]    <= dup_line_i;
+        dup_fill_q[p] <= kept + DupFillW'(add);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned i = 0; i < DupDepth; i++) begin
+        if (pop && i + 1 < DupDepth) begin
+          dup_pending_q[p][i] <= dup_pending_q[p][i+1];
+          dup_channel_q[p][i] <= dup_channel_q[p][i+1];
+          dup_line_q[p][i]    <= dup_line_q[p][i+1];
+        end else if (dup_emit[p] && i == 0) begin
+          dup_pending_q[p][i] <= dup_pending_q[p][i] - DupW'(1);
+        end
+        if (add && 32'(kept) == i) begin
+          dup_pending_q[p][i] <= DupW'(dup_count_i);
+          dup_channel_q[p][i] <= dup_channel_i;
+          dup_line_q[p][i]    <= dup_line_i;
         end
       end
     end
@@ -375,11 +394,11 @@ module hfh_seq_arb
       stat_o[p].channel = head_q[p].channel;
       stat_o[p].dup_a   = head_q[p].line == LINE_A;
       stat_o[p].dup_b   = head_q[p].line == LINE_B;
-      if (dup_pending_q[p] != '0) begin
+      if (dup_emit[p]) begin
         stat_valid_o[p]   = 1'b1;
-        stat_o[p].channel = dup_channel_q[p];
-        stat_o[p].dup_a   = !dup_line_q[p];
-        stat_o[p].dup_b   = dup_line_q[p];
+        stat_o[p].channel = dup_channel_q[p][0];
+        stat_o[p].dup_a   = !dup_line_q[p][0];
+        stat_o[p].dup_b   = dup_line_q[p][0];
       end
     end
   end
@@ -494,6 +513,13 @@ module hfh_seq_arb
   commit_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_valid_i |-> 32'(commit_count_q) < CommitDepth || commit_pop);
+
+  for (genvar p = 0; p < 2; p++) begin : gen_dup_checks
+    dup_overflow_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dup_valid_i && dup_port_i == p && dup_count_i != '0 |->
+        32'(dup_fill_q[p]) < DupDepth || (dup_emit[p] && dup_pending_q[p][0] == DupW'(1)));
+  end
 
   reinject_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

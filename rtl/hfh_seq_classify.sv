@@ -54,6 +54,11 @@ module hfh_seq_classify
 
   chan_state_t                      st;
   chan_state_t                      ns;
+  // the state that the event is judged against: st, or its pending bank for a run of the new id
+  chan_state_t                      cs;
+  logic                             pending_close;
+  bank_t                            pending_base;
+  logic                             cs_bank;
   // stamp, port and recovery fields of the descriptor are used before this stage
   /* verilator lint_off UNUSEDSIGNAL */
   hfh_message_t                     message;
@@ -135,15 +140,41 @@ module hfh_seq_classify
   logic                 heartbeat_at_e;
   logic                 heartbeat_above;
   assign heartbeat_position = event_i.kind == EV_CLOSE ? run_i.first : message.position & mask_i;
-  assign heartbeat_at_e = heartbeat_position == expected && !st.draining && !st.heartbeat_done
-      && st.index == '0;
+  assign heartbeat_at_e = heartbeat_position == expected && !cs.draining && !cs.heartbeat_done
+      && cs.index == '0;
   assign heartbeat_above = !position_below(
       heartbeat_position, expected, mask_i
   ) && ((heartbeat_position - expected) & mask_i) > off_high && gap_counted;
 
   assign st = state_i;
-  assign expected = st.expected;
-  assign high = st.high;
+
+  // During a session hold a closing run of the pending id is judged against the second bank,
+  // which a hold starts at the profile's first_sequence.
+  assign pending_close = valid_i && event_i.kind == EV_CLOSE && settings_i.enable && st.synced
+      && run_i.fresh && run_i.session != st.session && (!st.hold || run_i.session == st.pending);
+
+  always_comb begin
+    pending_base = st.pending_bank;
+    if (!st.hold) begin
+      pending_base          = '0;
+      pending_base.expected = first_sequence_i & mask_i;
+      pending_base.high     = first_sequence_i & mask_i;
+    end
+    cs = st;
+    if (pending_close) begin
+      cs.expected       = pending_base.expected;
+      cs.index          = pending_base.index;
+      cs.high           = pending_base.high;
+      cs.gaps           = pending_base.gaps;
+      cs.draining       = 1'b1;
+      cs.heartbeat_done = 1'b1;
+      cs.epoch          = st.epoch + 8'd1;
+    end
+  end
+
+  assign cs_bank = pending_close ? !st.bank : st.bank;
+  assign expected = cs.expected;
+  assign high = cs.high;
   assign message = event_i.message;
   assign line_used = !(settings_i.arbitration == ARB_A_ONLY && message.line == LINE_B)
       && !(settings_i.arbitration == ARB_B_ONLY && message.line == LINE_A);
@@ -179,7 +210,7 @@ module hfh_seq_classify
   // pass a window that is skipped straight to its expiry
   assign open_skip = settings_i.arbitration != ARB_AB || other_down_i
       || settings_i.gap_window == '0;
-  assign open_state = !open_skip ? GAP_WAITING
+  assign open_state = !open_skip || pending_close ? GAP_WAITING
       : settings_i.recovery == RECOVER_NONE ? GAP_LOST : GAP_REQUESTED;
 
   always_comb begin
@@ -225,7 +256,7 @@ module hfh_seq_classify
 
   // A gap opened at E while packet E is part delivered only anchors the run behind it, and the
   // specification counts no gap there.
-  assign gap_counted = !(st.index != '0 && ((open_top - expected) & mask_i) == One);
+  assign gap_counted = !(cs.index != '0 && ((open_top - expected) & mask_i) == One);
 
   // the close of a packet-sequenced run: messages below the index of E are duplicates
   assign close_index = run_i.index + IndexW'(run_i.cursor);
@@ -234,13 +265,13 @@ module hfh_seq_classify
       : (run_i.first + PositionW'(run_i.count)) & mask_i;
   always_comb begin
     close_below = close_left;
-    if (st.index - close_index < IndexW'(close_left)) begin
-      close_below = RunCountW'(st.index - close_index);
+    if (cs.index - close_index < IndexW'(close_left)) begin
+      close_below = RunCountW'(cs.index - close_index);
     end
   end
 
   hfh_seq_piece u_piece (
-      .state_i       (st),
+      .state_i       (cs),
       .mask_i        (mask_i),
       .channel_i     (event_i.channel),
       .first_i       (piece_c),
@@ -249,6 +280,8 @@ module hfh_seq_classify
       .open_state_i  (open_state),
       .gap_window_i  (settings_i.gap_window),
       .tick_count_i  (tick_count_i),
+      .pending_i     (pending_close),
+      .bank_i        (cs_bank),
       .region_o      (region),
       .length_o      (piece_length),
       .ok_o          (piece_ok),
@@ -293,6 +326,7 @@ module hfh_seq_classify
       .first_sequence_i(first_sequence_i),
       .packet_mode_i   (packet_mode_i),
       .tick_count_i    (tick_count_i),
+      .other_down_i    (other_down_i),
       .state_o         (control_state),
       .command_valid_o (control_command_valid),
       .command_o       (control_command),
@@ -354,22 +388,24 @@ module hfh_seq_classify
 
   // the event
   always_comb begin
-    hfh_item_t                 item;
-    logic                      run_done;
-    logic                      emits_session;
-    logic                      hold;
-    logic      [RunCountW-1:0] taken;
-    logic                      deliver;
-    logic                      apply;
-    logic                      need_quota;
-    logic                      dup;
-    logic                      stale;
-    logic                      refused;
-    logic      [   IndexW-1:0] refused_count;
-    logic                      close_free;
-    logic                      close_refuse;
+    hfh_item_t                   item;
+    logic                        run_done;
+    logic                        emits_session;
+    logic                        hold;
+    logic        [RunCountW-1:0] taken;
+    logic                        deliver;
+    logic                        apply;
+    logic                        need_quota;
+    logic                        dup;
+    logic                        stale;
+    logic                        refused;
+    logic        [   IndexW-1:0] refused_count;
+    logic                        close_free;
+    logic                        close_refuse;
+    logic                        placed_drain;
+    chan_state_t                 held;
 
-    ns              = st;
+    ns              = cs;
     run_o           = run_i;
     run_write_o     = 1'b0;
     job_valid_o     = 1'b0;
@@ -379,8 +415,9 @@ module hfh_seq_classify
     for (int unsigned k = 0; k < 3; k++) begin
       command_o[k]         = '0;
       command_o[k].channel = event_i.channel;
-      command_o[k].epoch   = st.epoch;
+      command_o[k].epoch   = cs.epoch;
       command_o[k].port    = event_i.source[0];
+      command_o[k].slot    = {cs_bank, GapW'(0)};
     end
     recov_valid_o        = 1'b0;
     recov_o              = '0;
@@ -418,6 +455,7 @@ module hfh_seq_classify
     job_o.item           = item;
     job_o.source         = event_i.source;
     job_o.port           = event_i.source[0];
+    job_o.slot           = {cs_bank, GapW'(0)};
 
     hold                 = 1'b0;
     run_done             = 1'b0;
@@ -434,6 +472,8 @@ module hfh_seq_classify
     refused_count        = '0;
     close_free           = 1'b0;
     close_refuse         = 1'b0;
+    placed_drain         = 1'b0;
+    held                 = st;
 
     if (valid_i) begin
       case (event_i.kind)
@@ -688,8 +728,8 @@ module hfh_seq_classify
               end
               if (hold) begin
                 job_o.place     = piece_place;
-                job_o.slot      = {1'b0, piece_slot};
-                job_o.slot_next = {1'b0, piece_slot_next};
+                job_o.slot      = {cs_bank, piece_slot};
+                job_o.slot_next = {cs_bank, piece_slot_next};
                 if (piece_place == PLACE_DRAIN) begin
                   ns.draining = 1'b1;
                 end
@@ -771,35 +811,15 @@ module hfh_seq_classify
             command_o[0].epoch    = st.epoch + 8'd1;
             run_o                 = '0;
             run_done              = 1'b1;
-          end else if (run_i.fresh && run_i.session != st.session) begin
-            // a packet of a new id waits, provisional, until the old session has closed
-            if (!st.hold) begin
-              ns.hold          = 1'b1;
-              ns.pending       = run_i.session;
-              ns.hold_line     = run_i.line == LINE_B;
-              ns.waiting_ports = 2'b01 << event_i.source[0];
-              if (open_skip) begin
-                ns = begin_switch(ns);
-              end else begin
-                command_valid_o[0] = 1'b1;
-                command_o[0].op    = GAP_TIMER_START;
-                command_o[0].slot  = SlotW'(SessionTimerSlot);
-                command_o[0].ticks = settings_i.gap_window;
-              end
-            end else if (run_i.session == st.pending) begin
-              ns.waiting_ports = st.waiting_ports | (2'b01 << event_i.source[0]);
-              if ((run_i.line == LINE_B) != st.hold_line && !st.switching) begin
-                ns = begin_switch(ns);
-              end
-            end else begin
-              command_valid_o[0] = !run_i.heartbeat;
-              command_o[0].op    = GAP_COMMIT;
-              command_o[0].place = PLACE_FREE;
-              command_o[0].first = ProvisionalW'(run_i.cursor);
-              command_o[0].last  = ProvisionalW'(run_i.count - RunCountW'(1));
-              run_o              = '0;
-              run_done           = 1'b1;
-            end
+          end else if (run_i.fresh && run_i.session != st.session && !pending_close) begin
+            // a run of a third id during the hold is stale
+            command_valid_o[0] = !run_i.heartbeat;
+            command_o[0].op    = GAP_COMMIT;
+            command_o[0].place = PLACE_FREE;
+            command_o[0].first = ProvisionalW'(run_i.cursor);
+            command_o[0].last  = ProvisionalW'(run_i.count - RunCountW'(1));
+            run_o              = '0;
+            run_done           = 1'b1;
           end else if (run_i.heartbeat) begin
             heartbeat_judged = 1'b1;
             run_o            = '0;
@@ -813,13 +833,13 @@ module hfh_seq_classify
               taken = close_left;
               case (region)
                 REGION_AT_E: begin
-                  if (close_index < st.index) begin
+                  if (close_index < cs.index) begin
                     taken        = close_below;
                     close_free   = 1'b1;
                     close_refuse = 1'b0;
-                  end else if (close_index != st.index || !run_i.ends) begin
+                  end else if (close_index != cs.index || !run_i.ends) begin
                     close_free   = 1'b1;
-                    close_refuse = st.index == '0 && off_high != '0;
+                    close_refuse = cs.index == '0 && off_high != '0;
                   end
                 end
                 REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT: begin
@@ -846,11 +866,12 @@ module hfh_seq_classify
             end else begin
               ns                     = piece_state;
               command_o[0].place     = piece_place;
-              command_o[0].slot      = {1'b0, piece_slot};
-              command_o[0].slot_next = {1'b0, piece_slot_next};
+              command_o[0].slot      = {cs_bank, piece_slot};
+              command_o[0].slot_next = {cs_bank, piece_slot_next};
               if (region == REGION_AT_E) begin
-                ns.draining = 1'b1;
-                ns.index    = '0;
+                ns.draining  = 1'b1;
+                ns.index     = '0;
+                placed_drain = 1'b1;
               end
               for (int unsigned k = 0; k < 2; k++) begin
                 command_valid_o[k+1] = effect_valid[k];
@@ -919,7 +940,9 @@ module hfh_seq_classify
         if (open_new) begin
           stat_valid_o = 1'b1;
           stat_o.gaps  = 1'b1;
-          if (open_state == GAP_WAITING) begin
+          if (pending_close) begin
+            // the window starts when the bank becomes current
+          end else if (open_state == GAP_WAITING) begin
             command_valid_o[0] = 1'b1;
             command_o[0].op    = GAP_TIMER_START;
             command_o[0].slot  = {1'b0, free_slot};
@@ -961,6 +984,36 @@ module hfh_seq_classify
       end
     end
 
+    // the outcome of a pending run goes to the second bank, and the hold starts or ends
+    if (pending_close) begin
+      held.pending_bank = pending_base;
+      if (!st.hold) begin
+        held.hold      = 1'b1;
+        held.pending   = run_i.session;
+        held.hold_line = run_i.line == LINE_B;
+        if (open_skip) begin
+          held = begin_switch(held);
+        end else begin
+          command_valid_o[2]   = 1'b1;
+          command_o[2]         = '0;
+          command_o[2].op      = GAP_TIMER_START;
+          command_o[2].channel = event_i.channel;
+          command_o[2].epoch   = st.epoch;
+          command_o[2].slot    = SlotW'(SessionTimerSlot);
+          command_o[2].ticks   = settings_i.gap_window;
+        end
+      end else if ((run_i.line == LINE_B) != st.hold_line && !st.switching) begin
+        held = begin_switch(held);
+      end
+      held.pending_bank.expected = ns.expected;
+      held.pending_bank.index = ns.index;
+      held.pending_bank.high = ns.high;
+      held.pending_bank.gaps = ns.gaps;
+      held.pending_bank.filled = pending_base.filled || placed_drain;
+      held.pending_bank.carried = pending_base.carried | (2'b01 << (run_i.line == LINE_B));
+      ns = held;
+    end
+
     // a lost head gap of a settled channel is reported by a follow-up event
     kick = (ns.synced && !ns.draining && ns.cutting && settings_i.enable)
         || (ns.synced && !ns.draining && ns.gaps[0].valid && ns.gaps[0].first == ns.expected
@@ -968,16 +1021,12 @@ module hfh_seq_classify
         || (ns.synced && ns.gaps[0].valid && ns.gaps[0].first == ns.expected
         && ns.gaps[0].state == GAP_SNAP_WAIT && settings_i.enable)
         || (ns.switching && !ns.gaps[0].valid && !ns.draining);
-
-    // runs that waited for a session change are judged one port after the other
-    if (valid_i && !reinject_valid_o && ns.resume_ports != '0
-        && (run_done || emits_session || event_i.kind == EV_COMMIT)) begin
-      reinject_valid_o    = 1'b1;
-      reinject_o.kind     = EV_CLOSE;
-      reinject_o.blocking = 1'b1;
-      reinject_o.source   = ns.resume_ports[0] ? SourceW'(0) : SourceW'(1);
-      ns.resume_ports     = ns.resume_ports[0] ? {ns.resume_ports[1], 1'b0} : 2'b00;
+    for (int unsigned i = 0; i < NumGaps; i++) begin
+      if (ns.synced && settings_i.enable && ns.gaps[i].valid && ns.gaps[i].dormant) begin
+        kick = 1'b1;
+      end
     end
+
     if (valid_i && kick && !reinject_valid_o && event_i.kind != EV_COMMIT) begin
       reinject_valid_o    = 1'b1;
       reinject_o.kind     = EV_KICK;

@@ -16,6 +16,7 @@ module hfh_seq_control
     input  logic                      [PositionW-1:0] first_sequence_i,
     input  logic                                      packet_mode_i,
     input  logic                      [    TickW-1:0] tick_count_i,
+    input  logic                                      other_down_i,
     output hfh_seq_pkg::chan_state_t                  state_o,
     output logic                      [          2:0] command_valid_o,
     output hfh_pkg::hfh_gap_cmd_t                     command_o       [3],
@@ -48,6 +49,25 @@ module hfh_seq_control
   logic [PositionW-1:0] next;
   assign next = st.gaps[1].valid ? st.gaps[1].first : high;
 
+  // gaps taken over from the pending bank start their windows one per follow-up event
+  logic            dormant_found;
+  logic [GapW-1:0] dormant_at;
+  logic            open_skip;
+
+  always_comb begin
+    dormant_found = 1'b0;
+    dormant_at    = '0;
+    for (int i = NumGaps - 1; i >= 0; i--) begin
+      if (st.gaps[i].valid && st.gaps[i].dormant) begin
+        dormant_found = 1'b1;
+        dormant_at    = GapW'(i);
+      end
+    end
+  end
+
+  assign open_skip = settings_i.arbitration != ARB_AB || other_down_i
+      || settings_i.gap_window == '0;
+
   always_comb begin
     ns              = st;
     command_valid_o = '0;
@@ -56,6 +76,7 @@ module hfh_seq_control
       command_o[k].channel = event_i.channel;
       command_o[k].epoch   = st.epoch;
       command_o[k].port    = event_i.source[0];
+      command_o[k].slot    = {st.bank, GapW'(0)};
     end
     recov_valid_o    = 1'b0;
     recov_o          = '0;
@@ -75,29 +96,54 @@ module hfh_seq_control
     case (event_i.kind)
       EV_KICK: begin
         if (st.synced && st.switching && !st.gaps[0].valid && !st.draining) begin
-          // the change itself: SESSION item, then the waiting runs are judged in the new session
-          ns.session         = st.pending;
-          ns.previous        = st.session;
-          ns.previous_valid  = 1'b1;
-          ns.epoch           = st.epoch + 8'd1;
-          ns.expected        = first_sequence_i & mask_i;
-          ns.index           = '0;
-          ns.high            = first_sequence_i & mask_i;
-          ns.gaps            = '0;
-          ns.hold            = 1'b0;
-          ns.switching       = 1'b0;
-          ns.pending         = '0;
-          ns.heartbeat_done  = 1'b0;
-          ns.waiting_ports   = '0;
-          ns.resume_ports    = st.waiting_ports;
-          ns.carried         = 2'b01 << st.hold_line;
-          emits_item_o       = 1'b1;
-          emits_session_o    = 1'b1;
-          command_valid_o[0] = 1'b1;
-          command_o[0].op    = GAP_TIMER_STOP;
-          command_o[0].slot  = SlotW'(SessionTimerSlot);
-          recov_valid_o      = 1'b1;
-          recov_o.kind       = RECOV_CANCEL;
+          // the change itself: the pending bank becomes current behind the SESSION item
+          ns.session            = st.pending;
+          ns.previous           = st.session;
+          ns.previous_valid     = 1'b1;
+          ns.epoch              = st.epoch + 8'd1;
+          ns.expected           = st.pending_bank.expected;
+          ns.index              = st.pending_bank.index;
+          ns.high               = st.pending_bank.high;
+          ns.gaps               = st.pending_bank.gaps;
+          ns.draining           = st.pending_bank.filled;
+          ns.carried            = st.pending_bank.carried | (2'b01 << st.hold_line);
+          ns.bank               = !st.bank;
+          ns.pending_bank       = '0;
+          ns.hold               = 1'b0;
+          ns.switching          = 1'b0;
+          ns.pending            = '0;
+          ns.heartbeat_done     = 1'b0;
+          emits_item_o          = 1'b1;
+          emits_session_o       = 1'b1;
+          command_valid_o[0]    = 1'b1;
+          command_o[0].op       = GAP_TIMER_STOP;
+          command_o[0].slot     = SlotW'(SessionTimerSlot);
+          command_valid_o[1]    = 1'b1;
+          command_o[1].op       = GAP_BANK_SWAP;
+          command_o[1].slot     = {!st.bank, GapW'(0)};
+          command_o[1].position = first_sequence_i & mask_i;
+          command_o[1].epoch    = st.epoch + 8'd1;
+          recov_valid_o         = 1'b1;
+          recov_o.kind          = RECOV_CANCEL;
+        end else if (st.synced && dormant_found) begin
+          ns.gaps[dormant_at].dormant = 1'b0;
+          ns.gaps[dormant_at].start   = tick_count_i;
+          if (!open_skip) begin
+            command_valid_o[0] = 1'b1;
+            command_o[0].op    = GAP_TIMER_START;
+            command_o[0].slot  = {1'b0, st.gaps[dormant_at].slot};
+            command_o[0].ticks = settings_i.gap_window;
+          end else if (settings_i.recovery == RECOVER_NONE) begin
+            ns.gaps[dormant_at].state = GAP_LOST;
+          end else begin
+            ns.gaps[dormant_at].state = GAP_REQUESTED;
+            recov_valid_o             = 1'b1;
+            recov_o.kind              = RECOV_PENDING;
+            recov_o.head              = dormant_at == '0;
+            recov_o.slot              = st.gaps[dormant_at].slot;
+            recov_o.first             = st.gaps[dormant_at].first;
+            recov_o.last              = st.gaps[dormant_at].last;
+          end
         end else if (st.synced && st.cutting && !st.draining) begin
           // one step of a snapshot end: the head gap and its run go when they lie below the cut
           ns.heartbeat_done = 1'b0;
@@ -124,7 +170,7 @@ module hfh_seq_control
               command_valid_o[0] = next != after;
               command_o[0].op    = GAP_DISCARD;
               command_o[0].place = PLACE_APPEND;
-              command_o[0].slot  = {1'b0, st.gaps[0].slot};
+              command_o[0].slot  = {st.bank, st.gaps[0].slot};
               ns.expected        = next;
               if (!st.gaps[1].valid) begin
                 ns.cutting  = 1'b0;
@@ -137,7 +183,7 @@ module hfh_seq_control
               ns.draining           = 1'b1;
               command_valid_o[0]    = 1'b1;
               command_o[0].op       = GAP_DRAIN;
-              command_o[0].slot     = {1'b0, st.gaps[0].slot};
+              command_o[0].slot     = {st.bank, st.gaps[0].slot};
               command_o[0].position = st.cut;
             end else begin
               // A run cannot be cut inside hfh_gap, so the run that straddles the cut is
@@ -147,12 +193,13 @@ module hfh_seq_control
               command_valid_o[0] = 1'b1;
               command_o[0].op = GAP_DISCARD;
               command_o[0].place = PLACE_APPEND;
-              command_o[0].slot = {1'b0, st.gaps[0].slot};
+              command_o[0].slot = {st.bank, st.gaps[0].slot};
               ns.gaps = insert_gap(
                 ns.gaps,
                 0,
                 '{
                     valid: 1'b1,
+                    dormant: 1'b0,
                     state: GAP_LOST,
                     slot: st.gaps[0].slot,
                     start: tick_count_i,
@@ -173,7 +220,7 @@ module hfh_seq_control
             ns.draining           = 1'b1;
             command_valid_o[0]    = 1'b1;
             command_o[0].op       = GAP_DRAIN;
-            command_o[0].slot     = {1'b0, st.gaps[0].slot};
+            command_o[0].slot     = {st.bank, st.gaps[0].slot};
             command_o[0].position = after;
           end
           command_valid_o[1] = 1'b1;
@@ -215,7 +262,7 @@ module hfh_seq_control
         end else begin
           for (int unsigned i = 0; i < NumGaps; i++) begin
             if (st.gaps[i].valid && {1'b0, st.gaps[i].slot} == event_i.gap_event.slot
-                  && st.gaps[i].state == GAP_WAITING
+                  && st.gaps[i].state == GAP_WAITING && !st.gaps[i].dormant
                   && tick_count_i != st.gaps[i].start) begin
               if (settings_i.recovery == RECOVER_NONE) begin
                 ns.gaps[i].state = GAP_LOST;
@@ -244,9 +291,10 @@ module hfh_seq_control
         recov_valid_o           = 1'b1;
         recov_o.kind            = RECOV_COMMIT;
         if (!channel_cfg_i.enable || !settings_i.enable) begin
-          // a disable flushes the channel, an enable starts it unsynchronized
-          ns              = '0;
-          ns.resume_ports = st.waiting_ports | st.resume_ports;
+          // A disable flushes the channel and an enable starts it unsynchronized. The bank bit
+          // stays, because the GAP_DISCARD of the flush leaves the bank of hfh_gap as it is.
+          ns      = '0;
+          ns.bank = st.bank;
         end
         if (!channel_cfg_i.enable && settings_i.enable) begin
           command_valid_o[0] = 1'b1;

@@ -25,7 +25,6 @@ module hfh_seq_core
     output logic reinject_valid_o,
     output hfh_seq_pkg::event_t reinject_o,
     output logic release_o[2],
-    output logic parked_o[2],
     output logic enable_lines_o,
     output logic [ChannelAddrW-1:0] enable_lines_channel_o,
     // stage U
@@ -92,6 +91,11 @@ module hfh_seq_core
 
   chan_state_t                      ram_read;
   chan_state_t                      state_c;
+  // which later stage holds the channel of the event in stage C, decided a cycle ahead
+  logic                             fwd_u_c_q;
+  logic                             fwd_w_c_q;
+  logic                             fwd_b1_c_q;
+  logic                             fwd_b2_c_q;
   logic                             known_q            [NumChannels];
   settings_t                        settings_q         [NumChannels];
   run_t                             run_q              [          2];
@@ -178,21 +182,37 @@ module hfh_seq_core
     packet_mode_c_q    <= profile_i[profile].packet_sequencing;
   end
 
+  // The channel compares of the forwarding are made in stage R against the stages that the
+  // younger events will occupy one cycle later, so stage C only selects.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_u_c_q  <= 1'b0;
+      fwd_w_c_q  <= 1'b0;
+      fwd_b1_c_q <= 1'b0;
+      fwd_b2_c_q <= 1'b0;
+    end else begin
+      fwd_u_c_q  <= valid_c_q && channel_c == event_r_q.channel;
+      fwd_w_c_q  <= valid_u_q && channel_u_q == event_r_q.channel;
+      fwd_b1_c_q <= valid_w_q && channel_w_q == event_r_q.channel;
+      fwd_b2_c_q <= valid_b1_q && channel_b1_q == event_r_q.channel;
+    end
+  end
+
   // stage C: forwarding, youngest first
   assign channel_c = event_c_q.channel;
 
   always_comb begin
     state_c = known_c_q ? ram_c_q : '0;
-    if (valid_b2_q && channel_b2_q == channel_c) begin
+    if (fwd_b2_c_q) begin
       state_c = state_b2_q;
     end
-    if (valid_b1_q && channel_b1_q == channel_c) begin
+    if (fwd_b1_c_q) begin
       state_c = state_b1_q;
     end
-    if (valid_w_q && channel_w_q == channel_c) begin
+    if (fwd_w_c_q) begin
       state_c = state_w_q;
     end
-    if (valid_u_q && channel_u_q == channel_c) begin
+    if (fwd_u_c_q) begin
       state_c = state_u_q;
     end
   end
@@ -246,7 +266,6 @@ module hfh_seq_core
 
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
-      parked_o[p]  = run_q[p].closing && run_q[p].fresh;
       release_o[p] = release_c && event_c_q.source == SourceW'(p);
     end
   end
@@ -363,11 +382,13 @@ module hfh_seq_core
     end
   end
 
-  // how much the events behind the arbiter may still push
-  assign inflight_o = 3'(valid_r_q) + 3'(valid_c_q) + 3'(valid_u_q);
-  assign jobs_ahead_o = 2'(valid_c_q && job_valid) + 2'(job_valid_o);
-  assign commands_ahead_o = (valid_c_q ? 3'(command_valid[0]) + 3'(command_valid[1])
-      + 3'(command_valid[2]) : 3'd0) + 3'(command_valid_o[0]) + 3'(command_valid_o[1])
+  // How much the events behind the arbiter may still push: the pushes of stage U, which reach
+  // the queues at the next edge, and the most that each event in stages R and C may push. Stage
+  // C is counted at its bound and not by its classification, so that the arbiter's choice does
+  // not wait for the classify stage and the quota answer.
+  assign inflight_o = 3'(valid_r_q) + 3'(valid_c_q);
+  assign jobs_ahead_o = 2'(job_valid_o);
+  assign commands_ahead_o = 3'(command_valid_o[0]) + 3'(command_valid_o[1])
       + 3'(command_valid_o[2]);
 
   always_comb begin
@@ -378,6 +399,13 @@ module hfh_seq_core
   end
 
 `ifndef SYNTHESIS
+  forward_match_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_c_q |-> fwd_u_c_q == (valid_u_q && channel_u_q == channel_c)
+      && fwd_w_c_q == (valid_w_q && channel_w_q == channel_c)
+      && fwd_b1_c_q == (valid_b1_q && channel_b1_q == channel_c)
+      && fwd_b2_c_q == (valid_b2_q && channel_b2_q == channel_c));
+
   close_from_port_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_c_q && event_c_q.kind == EV_CLOSE |-> port_event);

@@ -11,6 +11,9 @@ module hfh_seq_piece
     input  hfh_seq_pkg::gap_state_e                   open_state_i,
     input  logic                      [    TickW-1:0] gap_window_i,
     input  logic                      [    TickW-1:0] tick_count_i,
+    // the state is the pending bank of a session hold: no window starts and hfh_recov hears nothing
+    input  logic                                      pending_i,
+    input  logic                                      bank_i,
     output hfh_seq_pkg::region_e                      region_o,
     output logic                      [RunCountW-1:0] length_o,
     output logic                                      ok_o,
@@ -129,6 +132,7 @@ module hfh_seq_piece
     open_gaps = st.gaps;
     fresh = '0;
     fresh.valid = 1'b1;
+    fresh.dormant = pending_i;
     fresh.state = open_state_i;
     fresh.slot = free_slot;
     fresh.start = tick_count_i;
@@ -265,6 +269,7 @@ module hfh_seq_piece
         piece_slot_next = free_slot;
         piece_ok = free_found;
         upper.valid = 1'b1;
+        upper.dormant = pending_i;
         upper.state = (st.gaps[hit].state == GAP_LOST) ? GAP_LOST : open_state_i;
         upper.slot = free_slot;
         upper.start = tick_count_i;
@@ -307,26 +312,26 @@ module hfh_seq_piece
     if (piece_drain) begin
       effect_o[count[0]]          = base;
       effect_o[count[0]].op       = GAP_DRAIN;
-      effect_o[count[0]].slot     = {1'b0, piece_drain_slot};
+      effect_o[count[0]].slot     = {bank_i, piece_drain_slot};
       effect_o[count[0]].position = piece_drain_position;
       effect_valid_o[count[0]]    = 1'b1;
       count                       = count + 2'd1;
     end
-    if (piece_stop) begin
+    if (piece_stop && !pending_i) begin
       effect_o[count[0]]       = base;
       effect_o[count[0]].op    = GAP_TIMER_STOP;
       effect_o[count[0]].slot  = {1'b0, piece_stop_slot};
       effect_valid_o[count[0]] = 1'b1;
       count                    = count + 2'd1;
     end
-    if (piece_timer) begin
+    if (piece_timer && !pending_i) begin
       effect_o[count[0]]       = base;
       effect_o[count[0]].op    = GAP_TIMER_START;
       effect_o[count[0]].slot  = {1'b0, piece_timer_slot};
       effect_o[count[0]].ticks = gap_window_i;
       effect_valid_o[count[0]] = 1'b1;
     end
-    recov_valid_o   = piece_closed || piece_pending;
+    recov_valid_o   = (piece_closed || piece_pending) && !pending_i;
     recov_o         = '0;
     recov_o.channel = channel_i;
     recov_o.epoch   = st.epoch;

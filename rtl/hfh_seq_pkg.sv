@@ -27,14 +27,28 @@ package hfh_seq_pkg;
   } gap_state_e;
 
   // one open gap, kept sorted by position in the channel state
+  // a dormant gap came from the pending bank and has not started its window yet
   typedef struct packed {
     logic                          valid;
+    logic                          dormant;
     gap_state_e                    state;
     logic [hfh_pkg::GapW-1:0]      slot;
     logic [hfh_pkg::TickW-1:0]     start;
     logic [hfh_pkg::PositionW-1:0] first;
     logic [hfh_pkg::PositionW-1:0] last;
   } gap_t;
+
+  typedef gap_t [NumGaps-1:0] gaps_t;
+
+  // the second bank, tracking the pending session during a hold
+  typedef struct packed {
+    logic                          filled;
+    logic [1:0]                    carried;
+    logic [hfh_pkg::PositionW-1:0] expected;
+    logic [hfh_pkg::IndexW-1:0]    index;
+    logic [hfh_pkg::PositionW-1:0] high;
+    gaps_t                         gaps;
+  } bank_t;
 
   typedef struct packed {
     logic                          synced;
@@ -48,9 +62,9 @@ package hfh_seq_pkg;
     logic                          snapshot;
     logic                          cutting;
     logic [hfh_pkg::PositionW-1:0] cut;
-    logic [1:0]                    waiting_ports;
-    logic [1:0]                    resume_ports;
+    logic                          bank;
     logic [hfh_pkg::SessionW-1:0]  pending;
+    bank_t                         pending_bank;
     logic [hfh_pkg::EpochW-1:0]    epoch;
     logic [hfh_pkg::PositionW-1:0] expected;
     logic [hfh_pkg::IndexW-1:0]    index;
@@ -69,9 +83,6 @@ package hfh_seq_pkg;
     REGION_SPLIT,
     REGION_ABOVE
   } region_e;
-
-  typedef gap_t [NumGaps-1:0] gaps_t;
-
 
   function automatic gaps_t remove_gap(input gaps_t gaps, input int unsigned at);
     gaps_t result;

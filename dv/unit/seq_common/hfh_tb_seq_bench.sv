@@ -570,8 +570,11 @@ module hfh_tb_seq_bench
     // heartbeats at one position form a group, of which at most one is released
     forever begin
       n = checked[ch];
-      if (n >= hfh_ref_seq_items(ch))
+      if (n >= hfh_ref_seq_items(ch)) begin
+        for (int k = 0; k < hfh_ref_seq_items(ch); k++)
+        $display("  model %0d: %s", k, describe(ch, k));
         fail($sformatf("channel %0d: item beyond the model's %0d: %s", ch, n, describe_item(it)));
+      end
       if (hfh_ref_seq_item_kind(ch, n) != RefHeartbeat) break;
       begin
         int last;

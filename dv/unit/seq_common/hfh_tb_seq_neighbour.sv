@@ -58,6 +58,7 @@ module hfh_tb_seq_neighbour
 
   class drain_list;
     int epoch;
+    bit bank;
     bit released;
     bit packet_mode;
     logic [PositionW-1:0] next_position;
@@ -87,6 +88,7 @@ module hfh_tb_seq_neighbour
   message_table tables[2][$];
   int command_table[2];
   drain_list lists[Channels][$];
+  bit current_bank[Channels];
 
   bit timer_on[Channels][TimerSlots];
   longint timer_deadline[Channels][TimerSlots];
@@ -167,7 +169,7 @@ module hfh_tb_seq_neighbour
   // a run or an append joins the list at position, unless the list is still streaming
   function automatic void drain_append(input int channel, input int epoch,
                                        input logic [63:0] position, input int index,
-                                       input bit packet_mode);
+                                       input bit packet_mode, input bit bank);
     drain_list list;
     if ($test$plusargs("trace"))
       $display(
@@ -177,7 +179,21 @@ module hfh_tb_seq_neighbour
     if (list == null) begin
       list = new;
       list.epoch = epoch;
-      list.released = lists[channel].size() == 0;
+      list.bank = bank;
+      list.released = bank == current_bank[channel];
+      // hfh_gap keeps one list per bank, which an append of another epoch takes over when empty
+      for (int k = lists[channel].size() - 1; k >= 0; k--) begin
+        if (lists[channel][k].bank != bank) continue;
+        if (!list_empty(lists[channel][k], channel) || drain_owner == lists[channel][k])
+          fail($sformatf(
+               "channel %0d epoch %0d appends to bank %0d, which holds epoch %0d",
+               channel,
+               epoch,
+               bank,
+               lists[channel][k].epoch
+               ));
+        lists[channel].delete(k);
+      end
       list.packet_mode = packet_mode;
       list.next_position = position;
       list.next_index = index;
@@ -185,6 +201,7 @@ module hfh_tb_seq_neighbour
       lists[channel].push_back(list);
       return;
     end
+    if (list.bank != bank) fail($sformatf("channel %0d epoch %0d in both banks", channel, epoch));
     if (list_empty(list, channel) && !(drain_current != null && drain_owner == list)) begin
       list.next_position = position;
       list.next_index = index;
@@ -338,10 +355,11 @@ module hfh_tb_seq_neighbour
     drain_list list;
     case (c.op)
       GAP_COMMIT: begin
-        if (c.place == PLACE_DRAIN) drain_append(c.channel, c.epoch, c.position, 0, 1'b0);
+        if (c.place == PLACE_DRAIN)
+          drain_append(c.channel, c.epoch, c.position, 0, 1'b0, c.slot[SlotW-1]);
         table_resolve(int'(c.port), int'(c.first), int'(c.last), c.place != PLACE_FREE, c.epoch);
       end
-      GAP_DRAIN: drain_append(c.channel, c.epoch, c.position, 0, 1'b0);
+      GAP_DRAIN: drain_append(c.channel, c.epoch, c.position, 0, 1'b0, c.slot[SlotW-1]);
       GAP_DISCARD: begin
         if (c.all) begin
           key_t keys[$];
@@ -380,6 +398,7 @@ module hfh_tb_seq_neighbour
           end
         end
         lists[c.channel] = kept;
+        current_bank[c.channel] = !current_bank[c.channel];
       end
       default:   fail($sformatf("gap command %0d", c.op));
     endcase
@@ -395,6 +414,7 @@ module hfh_tb_seq_neighbour
       end
       for (int ch = 0; ch < Channels; ch++) begin
         lists[ch].delete();
+        current_bank[ch] = 1'b0;
         used_cells[ch] = 0;
         reserve_cells[ch] = 0;
         cap_cells[ch] = 0;
@@ -444,7 +464,7 @@ module hfh_tb_seq_neighbour
           if (hold_i.place == PLACE_DRAIN)
             drain_append(hold_current.channel, hold_current.epoch, hold_current.item.position,
                          hold_current.item.packet_mode ? int'(hold_current.item.index) : 0,
-                         hold_current.item.packet_mode);
+                         hold_current.item.packet_mode, hold_i.slot[SlotW-1]);
           if (hold_i.place == PLACE_FREE) release_cells(hold_current);
         end
         if (hold_current == null) fail("hold flit without a first flit");
@@ -556,32 +576,6 @@ module hfh_tb_seq_neighbour
               );
             list.placed_since_report = 1'b0;
           end
-        end
-      end
-
-      // a list of a newer epoch follows once the older lists have run empty, or at a bank swap
-      for (int ch = 0; ch < Channels; ch++) begin
-        bit older_busy;
-        bit waiting;
-        older_busy = 1'b0;
-        waiting = 1'b0;
-        foreach (lists[ch][k]) begin
-          if (!lists[ch][k].released) waiting = 1'b1;
-          else if (!list_empty(
-                  lists[ch][k], ch
-              ) || lists[ch][k].placed_since_report || drain_owner == lists[ch][k])
-            older_busy = 1'b1;
-        end
-        if (waiting && !older_busy) begin
-          drain_list kept[$];
-          kept.delete();
-          foreach (lists[ch][k]) begin
-            if (!lists[ch][k].released) begin
-              lists[ch][k].released = 1'b1;
-              kept.push_back(lists[ch][k]);
-            end
-          end
-          lists[ch] = kept;
         end
       end
 

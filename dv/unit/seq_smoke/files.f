@@ -8,4 +8,8 @@ rtl/hfh_seq_arb.sv
 rtl/hfh_seq_route.sv
 rtl/hfh_seq_core.sv
 rtl/hfh_seq.sv
+dv/unit/seq_common/hfh_ref_seq_pkg.sv
+dv/unit/seq_common/hfh_tb_seq_neighbour.sv
+dv/unit/seq_common/hfh_tb_seq_bench.sv
 dv/unit/seq_smoke/tb_seq_smoke.sv
+dv/ref/hfh_ref_seq.c

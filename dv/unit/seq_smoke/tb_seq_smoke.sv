@@ -1,5 +1,6 @@
 module tb_seq_smoke;
   import hfh_pkg::*;
+  import hfh_ref_seq_pkg::*;
 
   localparam hfh_cfg_t CFG = HFH_CFG;
   localparam int NumChannels = CFG.num_channels;
@@ -328,7 +329,9 @@ module tb_seq_smoke;
   int             next_item_id;
   int             provisional    [              2] [$];
   int             run            [NumChannels * 8] [$];
-  int             drain_list     [    NumChannels] [$];
+  // one drain list per bank, and the bank that drains
+  int             drain_list     [  NumChannels*2] [$];
+  bit             drain_bank     [    NumChannels];
   longint         drain_next     [    NumChannels];
   int             deadline       [    NumChannels] [5];
   int             tick_count;
@@ -345,6 +348,14 @@ module tb_seq_smoke;
   int             cells_used;
   logic           cmd_ready_q;
 
+  function automatic int list_of(input int channel, input int slot);
+    return channel * 2 + (slot >> 2);
+  endfunction
+
+  function automatic int current_list(input int channel);
+    return channel * 2 + int'(drain_bank[channel]);
+  endfunction
+
   task automatic place_items(input hfh_place_e place, input int channel, input int slot,
                              input int slot_next, input int ids[$]);
     case (place)
@@ -352,7 +363,7 @@ module tb_seq_smoke;
         cells_used -= ids.size();
       end
       PLACE_DRAIN: begin
-        foreach (ids[i]) drain_list[channel].push_back(ids[i]);
+        foreach (ids[i]) drain_list[list_of(channel, slot)].push_back(ids[i]);
       end
       PLACE_APPEND: begin
         foreach (ids[i]) run[channel*8+slot].push_back(ids[i]);
@@ -449,7 +460,11 @@ module tb_seq_smoke;
             ids.delete();
             ids.push_back(id);
             if (hold.place == PLACE_DRAIN) begin
-              if (drain_list[hold.channel].size() == 0) begin
+              int target;
+              target = list_of(int'(hold.channel), int'(hold.slot));
+              if (drain_list[target].size() == 0 && target == current_list(
+                      int'(hold.channel)
+                  )) begin
                 drain_next[hold.channel] = longint'(hold.flit.item.position);
               end
             end
@@ -467,7 +482,9 @@ module tb_seq_smoke;
       // commands
       if (gap_cmd_valid && gap_cmd_ready) begin
         int ch;
+        int target;
         ch = int'(gap_cmd.channel);
+        target = list_of(ch, int'(gap_cmd.slot));
         if ($test$plusargs("trace"))
           $display(
               "[%0d] cmd %s ch %0d port %0d place %s slot %0d/%0d %0d..%0d pos %0d",
@@ -494,7 +511,10 @@ module tb_seq_smoke;
               ids.push_back(provisional[gap_cmd.port][i]);
             end
             check_chain("commit", longint'(gap_cmd.position), ids);
-            if (gap_cmd.place == PLACE_DRAIN && drain_list[ch].size() == 0) begin
+            if (gap_cmd.place == PLACE_DRAIN && drain_list[target].size() == 0
+                && target == current_list(
+                    ch
+                )) begin
               drain_next[ch] = longint'(gap_cmd.position);
             end
             place_items(gap_cmd.place, ch, int'(gap_cmd.slot), int'(gap_cmd.slot_next), ids);
@@ -504,11 +524,11 @@ module tb_seq_smoke;
           end
           GAP_DRAIN: begin
             check_chain("drain", longint'(gap_cmd.position), run[ch*8+int'(gap_cmd.slot)]);
-            if (drain_list[ch].size() == 0) begin
+            if (drain_list[target].size() == 0 && target == current_list(ch)) begin
               drain_next[ch] = longint'(gap_cmd.position);
             end
             foreach (run[ch*8+int'(gap_cmd.slot)][i]) begin
-              drain_list[ch].push_back(run[ch*8+int'(gap_cmd.slot)][i]);
+              drain_list[target].push_back(run[ch*8+int'(gap_cmd.slot)][i]);
             end
             run[ch*8+int'(gap_cmd.slot)].delete();
           end
@@ -519,9 +539,13 @@ module tb_seq_smoke;
                 run[ch*8+s].delete();
               end
               // an item the drain engine has started is sent whole
-              while (drain_list[ch].size() > ((drain_id >= 0 && drain_channel == ch) ? 1 : 0)) begin
-                void'(drain_list[ch].pop_back());
-                cells_used--;
+              for (int b = ch * 2; b < ch * 2 + 2; b++) begin
+                while (drain_list[b].size() > ((b == current_list(
+                    ch
+                ) && drain_id >= 0 && drain_channel == ch) ? 1 : 0)) begin
+                  void'(drain_list[b].pop_back());
+                  cells_used--;
+                end
               end
               for (int s = 0; s < 5; s++) deadline[ch][s] = 0;
               for (int q = 0; q < 2; q++) begin
@@ -544,6 +568,18 @@ module tb_seq_smoke;
           GAP_TIMER_STOP: begin
             deadline[ch][gap_cmd.slot] = 0;
           end
+          GAP_BANK_SWAP: begin
+            if (drain_list[current_list(
+                    ch
+                )].size() != 0 || (drain_id >= 0 && drain_channel == ch)) begin
+              $fatal(1, "bank swap of channel %0d while its drain list holds items", ch);
+            end
+            if (target == current_list(ch)) begin
+              $fatal(1, "bank swap of channel %0d names the current bank", ch);
+            end
+            drain_bank[ch] = !drain_bank[ch];
+            drain_next[ch] = longint'(gap_cmd.position);
+          end
           default: $fatal(1, "unexpected command %s", gap_cmd.op.name());
         endcase
       end
@@ -551,9 +587,9 @@ module tb_seq_smoke;
       // drain engine, one item at a time, round robin over channels
       if (drain_valid && drain_ready) begin
         if (drain_flit.eop) begin
-          drain_list[drain_channel].delete(0);
+          drain_list[current_list(drain_channel)].delete(0);
           cells_used--;
-          if (drain_list[drain_channel].size() == 0) begin
+          if (drain_list[current_list(drain_channel)].size() == 0) begin
             report_pending[drain_channel]  = 1'b1;
             report_position[drain_channel] = longint'(drain_flit.item.position);
           end
@@ -566,9 +602,9 @@ module tb_seq_smoke;
         for (int k = 0; k < NumChannels; k++) begin
           int c;
           c = (drain_rr + k) % NumChannels;
-          if (drain_id < 0 && drain_list[c].size() > 0) begin
+          if (drain_id < 0 && drain_list[current_list(c)].size() > 0) begin
             drain_channel = c;
-            drain_id = drain_list[c][0];
+            drain_id = drain_list[current_list(c)][0];
             drain_beat = 0;
             drain_rr = c + 1;
             if (longint'(item_store[drain_id].position) != drain_next[c]) begin
@@ -1015,6 +1051,112 @@ module tb_seq_smoke;
     wait (commit_done);
   end
 
+  // directed cases on a second lane, judged by the neighbour model and hfh_ref_seq
+  localparam logic [SessionW-1:0] DirectedOne = 80'h3130_3030_3030_4E4F_4953;
+  localparam logic [SessionW-1:0] DirectedTwo = 80'h3230_3030_3030_4E4F_4953;
+  localparam int DirectedA = 0;
+  localparam int DirectedB = 1;
+
+  hfh_tb_seq_bench #(.WatchdogCycles(3000000)) bench ();
+
+  function automatic int send_directed(input int at, input int port, input int ch,
+                                       input logic [SessionW-1:0] session, input longint position,
+                                       input int count);
+    return bench.add_packet(at, port, ch, port, session, position, count, 24);
+  endfunction
+
+  // The other line's copy follows 0 to 9 cycles behind, so its state read meets the write-back of
+  // the first copy at every distance.
+  task automatic case_forward_write_back();
+    $display("case seq_forward_write_back");
+    bench.commit(20, 1'b1, 0, RefAb, RefNone, 50);
+    bench.begin_phase();
+    void'(send_directed(0, DirectedA, 20, DirectedOne, 1, 1));
+    for (int d = 0; d < 10; d++) begin
+      void'(send_directed(40 + 40 * d, DirectedA, 20, DirectedOne, 2 + 4 * d, 2));
+      void'(send_directed(40 + 40 * d + d, DirectedB, 20, DirectedOne, 2 + 4 * d, 2));
+      void'(send_directed(60 + 40 * d, DirectedB, 20, DirectedOne, 4 + 4 * d, 2));
+      void'(send_directed(60 + 40 * d + d, DirectedA, 20, DirectedOne, 4 + 4 * d, 2));
+    end
+    bench.run_phase();
+  endtask
+
+  // Messages at E keep arriving while the run behind a filled gap drains, so appends meet the
+  // DRAINED report of the list at a range of offsets.
+  task automatic case_drain_stranded_append();
+    $display("case seq_drain_stranded_append");
+    bench.commit(21, 1'b1, 0, RefAb, RefNone, 50);
+    for (int offset = 0; offset < 16; offset++) begin
+      longint base;
+      base = 1 + 20 * offset;
+      bench.begin_phase();
+      void'(send_directed(0, DirectedA, 21, DirectedOne, base, 3));
+      void'(send_directed(20, DirectedA, 21, DirectedOne, base + 4, 6));
+      void'(send_directed(60, DirectedB, 21, DirectedOne, base + 3, 1));
+      for (int k = 0; k < 10; k++) begin
+        void'(send_directed(62 + offset * 2 + 3 * k, DirectedA, 21, DirectedOne, base + 10 + k, 1));
+      end
+      bench.run_phase();
+    end
+  endtask
+
+  // Records of the channel beside a session hold leave within HoldLatencyLimit cycles of their
+  // arrival, because no port waits for the change.
+  localparam int HoldNeighbour = 23;
+  localparam int HoldLatencyLimit = 200;
+  int hold_latency_max = 0;
+
+  always @(posedge bench.clk) begin
+    if (bench.lane_valid && bench.lane_flit.sop && bench.lane_flit.item.kind == KIND_MESSAGE
+        && int'(bench.lane_flit.item.channel) == HoldNeighbour) begin
+      int latency;
+      latency = bench.cycle - int'(bench.lane_flit.item.timestamp / TimeW'(bench.TimeStep));
+      if (latency > hold_latency_max) hold_latency_max = latency;
+    end
+  end
+
+  // A session hold that lasts thousands of cycles while line A keeps sending the new id and
+  // another channel on the same port keeps flowing. Line A's copies arrive first and must win.
+  task automatic case_long_hold();
+    $display("case long session hold");
+    bench.commit(22, 1'b1, 0, RefAb, RefNone, 1000);
+    bench.commit(HoldNeighbour, 1'b1, 0, RefAOnly, RefNone, 1000);
+    bench.begin_phase();
+    for (int k = 0; k < 4; k++) begin
+      void'(send_directed(10 * k, DirectedA, 22, DirectedOne, 1 + 5 * k, 5));
+      void'(send_directed(10 * k + 5, DirectedB, 22, DirectedOne, 1 + 5 * k, 5));
+    end
+    bench.run_phase();
+    bench.begin_phase();
+    for (int k = 0; k < 20; k++) begin
+      void'(send_directed(50 * k, DirectedA, 22, DirectedTwo, 1 + 5 * k, 5));
+      void'(send_directed(50 * k + 25, DirectedA, HoldNeighbour, DirectedOne, 1 + 5 * k, 5));
+    end
+    for (int k = 0; k < 20; k++) begin
+      void'(send_directed(3000 + 20 * k, DirectedB, 22, DirectedTwo, 1 + 5 * k, 5));
+    end
+    bench.run_phase();
+    if (hold_latency_max > HoldLatencyLimit) begin
+      $fatal(1, "channel %0d beside the hold waited %0d cycles for its records", HoldNeighbour,
+             hold_latency_max);
+    end
+    $display("channel %0d beside the hold: longest wait %0d cycles", HoldNeighbour,
+             hold_latency_max);
+  endtask
+
+  task automatic run_directed();
+    int directed_seed;
+    directed_seed = 1;
+    void'($value$plusargs("seed=%d", directed_seed));
+    bench.reset_bench(directed_seed);
+    bench.set_profile(0, 8, 1'b0, 1);
+    case_forward_write_back();
+    case_drain_stranded_append();
+    case_long_hold();
+    bench.check_all();
+    bench.summary("seq_smoke directed");
+  endtask
+
   // configuration and the run
   initial begin
     int quiet;
@@ -1131,6 +1273,7 @@ module tb_seq_smoke;
     $display(
         "snapshots: %0d sent, %0d SNAP_MESSAGE items, %0d snapshot waits, %0d requested at the head after a wait",
         snapshots_sent, snap_items, snap_waits, snap_requests);
+    run_directed();
     $display("TEST PASSED");
     $finish;
   end
