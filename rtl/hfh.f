@@ -52,6 +52,10 @@ rtl/hfh_seq.sv
 rtl/hfh_recov_pkg.sv
 rtl/hfh_recov_rx.sv
 rtl/hfh_recov_route.sv
+rtl/hfh_recov_alloc.sv
+rtl/hfh_recov_answer.sv
+rtl/hfh_recov_issue.sv
+rtl/hfh_recov_timer.sv
 rtl/hfh_recov_ctx.sv
 rtl/hfh_recov.sv
 rtl/hfh.sv

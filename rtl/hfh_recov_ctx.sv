@@ -53,42 +53,13 @@ module hfh_recov_ctx
   localparam int unsigned NumChannels = CFG.num_channels;
   localparam int unsigned ContextIndexW = $clog2(NumContexts);
   localparam int unsigned ChannelIndexW = $clog2(NumChannels);
-  localparam int unsigned NumSlots = NumChannels * 4;
-  localparam int unsigned SlotIndexW = $clog2(NumSlots);
-  localparam int unsigned GroupSize = 16;
-  localparam int unsigned NumGroups = NumSlots / GroupSize;
-  localparam int unsigned GroupW = NumGroups > 1 ? $clog2(NumGroups) : 1;
-  localparam int unsigned RangeW = $clog2(RangeDepth);
-  localparam int unsigned QueryW = $clog2(QueryLimit + 1);
-  localparam int unsigned SumGroup = 8;
-  localparam int unsigned SumGroups = (NumContexts + SumGroup - 1) / SumGroup;
-  localparam int unsigned SumW = UnitW + ContextIndexW;
+  localparam int unsigned SlotIndexW = $clog2(NumChannels * 4);
 
-  // context table
-  ctx_state_e                       state_q            [NumContexts];
-  logic              [ChannelW-1:0] channel_q          [NumContexts];
-  logic              [    GapW-1:0] slot_q             [NumContexts];
-  logic                             lane_q             [NumContexts];
-  logic              [         7:0] generation_q       [NumContexts];
-  request_kind_e                    kind_q             [NumContexts];
-  logic              [         3:0] retries_q          [NumContexts];
-  logic              [   TickW-1:0] deadline_q         [NumContexts];
-  logic              [ CreditW-1:0] credit_q           [NumContexts];
-  logic              [   UnitW-1:0] units_q            [NumContexts];
-  logic                             release_q          [NumContexts];
-  logic                             requested_q        [NumContexts];
-  logic                             started_q          [NumContexts];
-  logic                             begin_due_q        [NumContexts];
-
-  // pending gap slots and channel settings
-  logic              [NumSlots-1:0] pending_q;
-  logic              [NumSlots-1:0] pending_snapshot_q;
-  channel_settings_t                settings_q         [NumChannels];
-  logic              [   TickW-1:0] tick_count_q;
-
-  function automatic logic [SlotIndexW-1:0] slot_index(input logic [ChannelIndexW-1:0] channel,
-                                                       input logic [GapW-1:0] slot);
-    return {channel, slot};
+  function automatic logic [ChannelW-1:0] channel_of(input logic [ChannelIndexW-1:0] index);
+    logic [ChannelW-1:0] channel;
+    channel = '0;
+    channel[ChannelIndexW-1:0] = index;
+    return channel;
   endfunction
 
   function automatic logic [ContextW-1:0] widen(input logic [ContextIndexW-1:0] index);
@@ -98,551 +69,197 @@ module hfh_recov_ctx
     return wide;
   endfunction
 
-  function automatic logic [ChannelW-1:0] channel_of(input logic [ChannelIndexW-1:0] index);
-    logic [ChannelW-1:0] channel;
-    channel = '0;
-    channel[ChannelIndexW-1:0] = index;
-    return channel;
-  endfunction
+  // context table
+  ctx_state_e                      state_q      [NumContexts];
+  logic             [ChannelW-1:0] channel_q    [NumContexts];
+  logic             [    GapW-1:0] slot_q       [NumContexts];
+  logic                            lane_q       [NumContexts];
+  logic             [         7:0] generation_q [NumContexts];
+  request_kind_e                   kind_q       [NumContexts];
+  logic             [         3:0] retries_q    [NumContexts];
+  logic             [   TickW-1:0] deadline_q   [NumContexts];
+  logic             [ CreditW-1:0] credit_q     [NumContexts];
+  logic             [   UnitW-1:0] units_q      [NumContexts];
+  logic                            release_q    [NumContexts];
+  logic                            requested_q  [NumContexts];
+  logic                            started_q    [NumContexts];
+  logic                            begin_due_q  [NumContexts];
 
-  // events from the lanes
-  logic [NumSlots-1:0] pending_set;
-  logic [NumSlots-1:0] pending_clear;
-  logic [NumSlots-1:0] pending_set_snapshot;
-  logic                free_now             [NumContexts];
-  logic                range_push           [   NumLanes];
+  // Events from the lanes are registered before any use. A CLOSED or CANCEL would otherwise
+  // reach every pick of the table within the input half of the cycle.
+  logic                            event_valid_q[   NumLanes];
+  hfh_recov_event_t                event_q      [   NumLanes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        event_valid_q[l] <= 1'b0;
+        event_q[l]       <= '0;
+      end
+    end else begin
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        event_valid_q[l] <= seq_event_valid_i[l];
+        if (seq_event_valid_i[l]) begin
+          event_q[l] <= seq_event_i[l];
+        end
+      end
+    end
+  end
+
+  // contexts freed by a closed or cancelled gap
+  logic free_now[NumContexts];
 
   always_comb begin
-    pending_set          = '0;
-    pending_clear        = '0;
-    pending_set_snapshot = '0;
     for (int unsigned c = 0; c < NumContexts; c++) begin
       free_now[c] = 1'b0;
-    end
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      range_push[l] = seq_event_valid_i[l] && seq_event_i[l].kind == RECOV_RANGE;
-      if (seq_event_valid_i[l]) begin
-        case (seq_event_i[l].kind)
-          RECOV_PENDING: begin
-            pending_set[
-                slot_index(seq_event_i[l].channel[ChannelIndexW-1:0], seq_event_i[l].slot)] = 1'b1;
-            pending_set_snapshot[slot_index(seq_event_i[l].channel[ChannelIndexW-1:0],
-                                            seq_event_i[l].slot)] = seq_event_i[l].snapshot;
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (event_valid_q[l] && state_q[c] != CTX_FREE && channel_q[c] == event_q[l].channel) begin
+          if (event_q[l].kind == RECOV_CANCEL
+              || (event_q[l].kind == RECOV_CLOSED && slot_q[c] == event_q[l].slot)) begin
+            free_now[c] = 1'b1;
           end
-          RECOV_CLOSED: begin
-            pending_clear[
-                slot_index(seq_event_i[l].channel[ChannelIndexW-1:0], seq_event_i[l].slot)] = 1'b1;
-            for (int unsigned c = 0; c < NumContexts; c++) begin
-              if (state_q[c] != CTX_FREE && channel_q[c] == seq_event_i[l].channel
-                  && slot_q[c] == seq_event_i[l].slot) begin
-                free_now[c] = 1'b1;
-              end
-            end
-          end
-          RECOV_CANCEL: begin
-            for (int unsigned s = 0; s < 4; s++) begin
-              pending_clear[slot_index(seq_event_i[l].channel[ChannelIndexW-1:0], GapW'(s))] = 1'b1;
-            end
-            for (int unsigned c = 0; c < NumContexts; c++) begin
-              if (state_q[c] != CTX_FREE && channel_q[c] == seq_event_i[l].channel) begin
-                free_now[c] = 1'b1;
-              end
-            end
-          end
-          default: begin
-          end
-        endcase
+        end
       end
     end
   end
 
-  // answers to queries, one queue per lane
-  range_answer_t              range_queue_q    [NumLanes] [RangeDepth];
-  logic          [  RangeW:0] range_count_q    [NumLanes];
-  logic          [RangeW-1:0] range_read_q     [NumLanes];
-  logic          [RangeW-1:0] range_write_q    [NumLanes];
-  logic          [QueryW-1:0] queries_q        [NumLanes];
-  logic                       range_pop        [NumLanes];
-  logic                       range_turn_q;
+  // allocation and channel settings
+  logic                                  alloc_go;
+  logic              [ContextIndexW-1:0] alloc_index;
+  logic              [   SlotIndexW-1:0] alloc_slot;
+  logic                                  alloc_snapshot;
+  channel_settings_t                     settings       [NumChannels];
 
-  // answer stage
-  logic                       answer_valid_q;
-  range_answer_t              answer_q;
-  logic                       answer_lane_q;
-  logic                       answer_done;
-  logic                       answer_take;
-  logic                       answer_pick_lane;
-  range_t                     old_range;
-
-  always_comb begin
-    logic other;
-    answer_take      = 1'b0;
-    answer_pick_lane = range_turn_q;
-    other            = !range_turn_q;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      range_pop[l] = 1'b0;
-    end
-    if (!answer_valid_q || answer_done) begin
-      if (range_count_q[range_turn_q] != '0) begin
-        answer_take = 1'b1;
-        answer_pick_lane = range_turn_q;
-      end else if (range_count_q[other] != '0) begin
-        answer_take = 1'b1;
-        answer_pick_lane = other;
-      end
-    end
-    range_pop[answer_pick_lane] = answer_take;
-  end
-
-  hfh_ram_1r1w #(
-      .DEPTH(NumContexts),
-      .WIDTH($bits(range_t))
-  ) u_range (
-      .clk_i(clk_i),
-      .write_i(session_write_o),
-      .write_addr_i(session_write_context_o[ContextIndexW-1:0]),
-      .write_data_i({answer_q.first, answer_q.last}),
-      .read_i(answer_take),
-      .read_addr_i (range_queue_q[answer_pick_lane][range_read_q[answer_pick_lane]]
-                       .request_context[ContextIndexW-1:0]),
-      .read_data_o(old_range)
+  hfh_recov_alloc #(
+      .CFG(CFG)
+  ) u_alloc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .seq_event_valid_i(event_valid_q),
+      .seq_event_i      (event_q),
+      .channel_cfg_i    (channel_cfg_i),
+      .state_i          (state_q),
+      .units_i          (units_q),
+      .release_i        (release_q),
+      .alloc_go_o       (alloc_go),
+      .alloc_index_o    (alloc_index),
+      .alloc_slot_o     (alloc_slot),
+      .alloc_snapshot_o (alloc_snapshot),
+      .settings_o       (settings)
   );
 
-  // decision on the answer
-  logic                                  answer_index_ok;
-  logic              [ContextIndexW-1:0] answer_index;
-  logic                                  answer_match;
-  logic                                  answer_lost_wait;
-  logic                                  unchanged;
-  channel_settings_t                     answer_settings;
-  logic                                  decide_free;
-  logic                                  decide_request;
-  logic                                  decide_lost;
-  logic                                  decide_wait;
-  request_kind_e                         decide_kind;
-  logic              [              3:0] decide_retries;
-  logic                                  cmd_free         [NumLanes];
-  logic                                  answer_cmd;
+  // queries, answers and lane commands
+  logic                               query_go          [NumLanes];
+  logic           [ContextIndexW-1:0] query_index       [NumLanes];
+  logic                               apply;
+  logic           [ContextIndexW-1:0] apply_index;
+  logic                               decide_free;
+  logic                               decide_request;
+  logic                               decide_lost;
+  logic                               decide_wait;
+  request_kind_e                      decide_kind;
+  logic           [              3:0] decide_retries;
+  logic                               entry_write;
+  logic           [ContextIndexW-1:0] entry_write_index;
+  request_entry_t                     entry_write_data;
 
-  assign answer_index = answer_q.request_context[ContextIndexW-1:0];
-  assign answer_index_ok = 32'(answer_q.request_context) < NumContexts;
-  assign answer_settings = settings_q[answer_q.channel[ChannelIndexW-1:0]];
-
-  logic unused_settings;
-  assign unused_settings = ^answer_settings.request_timeout;
-
-  // any change of the range since the last request restores the retries
-  assign unchanged = answer_q.first == old_range.first && answer_q.last == old_range.last;
-
-  assign answer_match = answer_valid_q && answer_index_ok
-      && channel_q[answer_index] == answer_q.channel && slot_q[answer_index] == answer_q.slot
-      && !free_now[answer_index];
-  assign answer_lost_wait = state_q[answer_index] == CTX_LOST_WAIT;
-
-  always_comb begin
-    decide_free    = 1'b0;
-    decide_request = 1'b0;
-    decide_lost    = 1'b0;
-    decide_wait    = 1'b0;
-    decide_kind    = kind_q[answer_index];
-    decide_retries = retries_q[answer_index];
-    if (answer_match && (state_q[answer_index] == CTX_RANGE_WAIT || answer_lost_wait)) begin
-      if (!answer_q.open || (answer_lost_wait && unchanged)) begin
-        decide_free = 1'b1;
-      end else if (!request_ring_enable_i || answer_settings.recovery == RECOVER_NONE) begin
-        decide_lost = 1'b1;
-      end else if (!requested_q[answer_index]) begin
-        if (kind_q[answer_index] != REQUEST_RETRANSMIT && !answer_q.head) begin
-          decide_wait = 1'b1;
-        end else begin
-          decide_request = 1'b1;
-        end
-      end else if (!unchanged || answer_lost_wait) begin
-        decide_request = 1'b1;
-        decide_retries = answer_settings.retries;
-      end else if (retries_q[answer_index] != '0) begin
-        decide_request = 1'b1;
-        decide_retries = retries_q[answer_index] - 4'd1;
-      end else if (kind_q[answer_index] == REQUEST_RETRANSMIT
-          && answer_settings.recovery == RECOVER_SNAPSHOT) begin
-        if (answer_q.head) begin
-          decide_request = 1'b1;
-          decide_kind    = REQUEST_SNAPSHOT;
-          decide_retries = answer_settings.retries;
-        end else begin
-          decide_wait = 1'b1;
-        end
-      end else begin
-        decide_lost = 1'b1;
-      end
-      if (decide_request && kind_q[answer_index] != REQUEST_RETRANSMIT
-          && started_q[answer_index]) begin
-        decide_kind = REQUEST_SNAPSHOT_CONTINUE;
-      end
-    end
-  end
-
-  assign answer_cmd = decide_lost || decide_wait;
-  assign answer_done = answer_valid_q && (!answer_cmd || cmd_free[answer_lane_q]);
-
-  // the request RAMs take the answered range and session
-  assign session_write_o = answer_done && decide_request;
-  assign session_write_context_o = answer_q.request_context;
-  assign session_write_data_o = answer_q.session;
-
-  // commands to the lanes
-  logic                               cmd_valid_q[NumLanes];
-  hfh_recov_cmd_t                     cmd_q      [NumLanes];
-  logic                               query_go   [NumLanes];
-  logic           [ContextIndexW-1:0] query_index[NumLanes];
-
-  always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      logic found;
-      cmd_free[l]    = !cmd_valid_q[l] || seq_cmd_ready_i[l];
-      found          = 1'b0;
-      query_index[l] = '0;
-      for (int unsigned c = 0; c < NumContexts; c++) begin
-        if (!found && state_q[c] == CTX_QUERY && lane_q[c] == 1'(l) && !free_now[c]) begin
-          found          = 1'b1;
-          query_index[l] = ContextIndexW'(c);
-        end
-      end
-      query_go[l] = found && cmd_free[l] && 32'(queries_q[l]) < QueryLimit
-          && !(answer_valid_q && answer_cmd && answer_lane_q == 1'(l));
-    end
-  end
-
-  for (genvar l = 0; l < NumLanes; l++) begin : gen_cmd
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        cmd_valid_q[l] <= 1'b0;
-        cmd_q[l]       <= '0;
-      end else if (cmd_free[l]) begin
-        cmd_valid_q[l] <= 1'b0;
-        if (answer_done && answer_cmd && answer_lane_q == 1'(l)) begin
-          cmd_valid_q[l]           <= 1'b1;
-          cmd_q[l].op              <= decide_lost ? RECOV_LOST : RECOV_SNAPSHOT_WAIT;
-          cmd_q[l].channel         <= answer_q.channel;
-          cmd_q[l].slot            <= answer_q.slot;
-          cmd_q[l].request_context <= answer_q.request_context;
-          cmd_q[l].first           <= answer_q.first;
-          cmd_q[l].last            <= answer_q.last;
-        end else if (query_go[l]) begin
-          cmd_valid_q[l]           <= 1'b1;
-          cmd_q[l].op              <= RECOV_QUERY;
-          cmd_q[l].channel         <= channel_q[query_index[l]];
-          cmd_q[l].slot            <= slot_q[query_index[l]];
-          cmd_q[l].request_context <= widen(query_index[l]);
-          cmd_q[l].first           <= '0;
-          cmd_q[l].last            <= '0;
-        end
-      end
-    end
-
-    assign seq_cmd_valid_o[l] = cmd_valid_q[l];
-    assign seq_cmd_o[l] = cmd_q[l];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        range_count_q[l] <= '0;
-        range_read_q[l]  <= '0;
-        range_write_q[l] <= '0;
-        queries_q[l]     <= '0;
-      end else begin
-        if (range_push[l]) begin
-          range_write_q[l] <= range_write_q[l] + RangeW'(1);
-        end
-        if (range_pop[l]) begin
-          range_read_q[l] <= range_read_q[l] + RangeW'(1);
-        end
-        range_count_q[l] <= range_count_q[l] + (RangeW + 1)'(range_push[l])
-            - (RangeW + 1)'(range_pop[l]);
-        // an answer to a RECOV_LOST is not counted, so the count stops at 0
-        queries_q[l] <= queries_q[l] + QueryW'(query_go[l])
-            - QueryW'(range_push[l] && (queries_q[l] != '0 || query_go[l]));
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (range_push[l]) begin
-        range_queue_q[l][range_write_q[l]] <= '{
-            request_context: seq_event_i[l].request_context,
-            channel: seq_event_i[l].channel,
-            slot: seq_event_i[l].slot,
-            open: seq_event_i[l].open,
-            head: seq_event_i[l].head,
-            first: seq_event_i[l].first,
-            last: seq_event_i[l].last,
-            epoch: seq_event_i[l].epoch,
-            session: seq_event_i[l].session
-        };
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      answer_valid_q <= 1'b0;
-      answer_q       <= '0;
-      answer_lane_q  <= 1'b0;
-      range_turn_q   <= 1'b0;
-    end else begin
-      if (answer_take) begin
-        answer_valid_q <= 1'b1;
-        answer_q       <= range_queue_q[answer_pick_lane][range_read_q[answer_pick_lane]];
-        answer_lane_q  <= answer_pick_lane;
-        range_turn_q   <= !answer_pick_lane;
-      end else if (answer_done) begin
-        answer_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // allocation, a round robin group pick registered ahead of the pick within the group
-  logic [NumGroups-1:0] group_any;
-  logic [   GroupW-1:0] group_pointer_q;
-  logic                 group_valid_q;
-  logic [   GroupW-1:0] group_q;
-  logic                 group_found;
-  logic [   GroupW-1:0] group_pick;
-
-  always_comb begin
-    logic found_after;
-    for (int unsigned g = 0; g < NumGroups; g++) begin
-      group_any[g] = |pending_q[g*GroupSize+:GroupSize];
-    end
-    group_found = 1'b0;
-    found_after = 1'b0;
-    group_pick  = '0;
-    for (int unsigned g = 0; g < NumGroups; g++) begin
-      if (group_any[g] && !group_found) begin
-        group_found = 1'b1;
-        group_pick  = GroupW'(g);
-      end
-    end
-    for (int unsigned g = 0; g < NumGroups; g++) begin
-      if (group_any[g] && !found_after && GroupW'(g) >= group_pointer_q) begin
-        found_after = 1'b1;
-        group_pick  = GroupW'(g);
-      end
-    end
-  end
-
-  logic                     alloc_go;
-  logic [   SlotIndexW-1:0] alloc_slot;
-  logic [ContextIndexW-1:0] alloc_index;
-
-  always_comb begin
-    logic [GroupSize-1:0] live;
-    logic                 slot_found;
-    logic                 free_found;
-    live = pending_q[group_q*GroupSize+:GroupSize] & ~pending_clear[group_q*GroupSize+:GroupSize];
-    slot_found = 1'b0;
-    alloc_slot = '0;
-    for (int unsigned s = 0; s < GroupSize; s++) begin
-      if (live[s] && !slot_found) begin
-        slot_found = 1'b1;
-        alloc_slot = SlotIndexW'(group_q * GroupSize + s);
-      end
-    end
-    free_found  = 1'b0;
-    alloc_index = '0;
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      if (!free_found && state_q[c] == CTX_FREE && units_q[c] == '0 && !release_q[c]) begin
-        free_found  = 1'b1;
-        alloc_index = ContextIndexW'(c);
-      end
-    end
-    alloc_go = group_valid_q && slot_found && free_found;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_pointer_q <= '0;
-      group_valid_q   <= 1'b0;
-      group_q         <= '0;
-    end else begin
-      group_valid_q <= group_found;
-      group_q       <= group_pick;
-      if (group_found) begin
-        group_pointer_q <= group_pick + GroupW'(1);
-      end
-    end
-  end
-
-  // request issue, one record at a time through the request RAM
-  logic [ SumW-1:0] reserved_q[NumLanes];
-  logic [UnitW-1:0] available [NumLanes];
-
-  always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      logic [SumW:0] taken;
-      taken = {1'b0, reserved_q[l]} + (SumW + 1)'(TransitUnits);
-      available[l] = (SumW + 1)'(free_units_i[l]) > taken
-                   ? UnitW'((SumW + 1)'(free_units_i[l]) - taken) : '0;
-    end
-  end
-
-  typedef enum logic [1:0] {
-    ISSUE_IDLE = 2'd0,
-    ISSUE_READ = 2'd1,
-    ISSUE_SEND = 2'd2,
-    ISSUE_WAIT = 2'd3
-  } issue_state_e;
-
-  issue_state_e                       issue_state_q;
-  logic           [ContextIndexW-1:0] issue_index_q;
-  logic           [              2:0] settle_q;
-  logic                               issue_pick;
-  logic           [ContextIndexW-1:0] issue_index;
-  request_entry_t                     issue_entry;
-  logic                               issue_done;
-  logic           [        UnitW-1:0] issue_units_q;
-  hfh_flit_t                          flit_q;
-
-  always_comb begin
-    logic found;
-    found       = 1'b0;
-    issue_index = '0;
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      if (!found && state_q[c] == CTX_ISSUE && !free_now[c]
-          && 32'(available[lane_q[c]]) >= MinimumUnits + 2) begin
-        found       = 1'b1;
-        issue_index = ContextIndexW'(c);
-      end
-    end
-    issue_pick = found && issue_state_q == ISSUE_IDLE && settle_q == '0
-        && request_ring_enable_i && request_space_ok_i;
-  end
-
-  hfh_ram_1r1w #(
-      .DEPTH(NumContexts),
-      .WIDTH($bits(request_entry_t))
-  ) u_request (
-      .clk_i       (clk_i),
-      .write_i     (session_write_o),
-      .write_addr_i(answer_q.request_context[ContextIndexW-1:0]),
-      .write_data_i({answer_q.first, answer_q.last, answer_q.epoch, answer_q.session}),
-      .read_i      (issue_pick),
-      .read_addr_i (issue_index),
-      .read_data_o (issue_entry)
+  hfh_recov_answer #(
+      .CFG(CFG)
+  ) u_answer (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .seq_event_valid_i    (event_valid_q),
+      .seq_event_i          (event_q),
+      .seq_cmd_valid_o      (seq_cmd_valid_o),
+      .seq_cmd_o            (seq_cmd_o),
+      .seq_cmd_ready_i      (seq_cmd_ready_i),
+      .request_ring_enable_i(request_ring_enable_i),
+      .settings_i           (settings),
+      .state_i              (state_q),
+      .channel_i            (channel_q),
+      .slot_i               (slot_q),
+      .lane_i               (lane_q),
+      .kind_i               (kind_q),
+      .retries_i            (retries_q),
+      .requested_i          (requested_q),
+      .started_i            (started_q),
+      .free_now_i           (free_now),
+      .query_go_o           (query_go),
+      .query_index_o        (query_index),
+      .apply_o              (apply),
+      .apply_index_o        (apply_index),
+      .decide_free_o        (decide_free),
+      .decide_request_o     (decide_request),
+      .decide_lost_o        (decide_lost),
+      .decide_wait_o        (decide_wait),
+      .decide_kind_o        (decide_kind),
+      .decide_retries_o     (decide_retries),
+      .entry_write_o        (entry_write),
+      .entry_write_index_o  (entry_write_index),
+      .entry_write_data_o   (entry_write_data)
   );
 
-  // A record is withdrawn when the request ring is disabled, because the ring takes nothing
-  // then, and it is put back when the lane buffer filled up between the pick and the record.
-  logic             issue_short;
-  logic             issue_abort;
+  // the session RAM of the response path takes the answered session
+  assign session_write_o = entry_write;
+  assign session_write_context_o = widen(entry_write_index);
+  assign session_write_data_o = entry_write_data.session;
 
-  logic [UnitW-1:0] issue_units;
-  logic [     31:0] issue_credit;
+  // request records
+  logic                     issue_pick;
+  logic [ContextIndexW-1:0] issue_index;
+  logic [ContextIndexW-1:0] send_index;
+  logic                     issue_abort;
+  logic                     issue_done;
+  logic [        UnitW-1:0] issue_units;
 
-  assign issue_units = available[lane_q[issue_index_q]];
-  assign issue_credit = (kind_q[issue_index_q] == REQUEST_RETRANSMIT ? 32'(issue_units)
-                                                                       : 32'(issue_units) - 32'd2)
-      * UnitBytes;
-  assign issue_short = 32'(issue_units) < MinimumUnits + 2;
-  assign issue_abort = (issue_state_q == ISSUE_SEND && issue_short)
-      || (issue_state_q == ISSUE_WAIT && !request_ring_enable_i);
-  assign issue_done = issue_state_q == ISSUE_WAIT && request_ready_i && request_ring_enable_i;
+  hfh_recov_issue #(
+      .CFG(CFG)
+  ) u_issue (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .time_i               (time_i),
+      .request_valid_o      (request_valid_o),
+      .request_flit_o       (request_flit_o),
+      .request_ready_i      (request_ready_i),
+      .request_space_ok_i   (request_space_ok_i),
+      .request_ring_enable_i(request_ring_enable_i),
+      .free_units_i         (free_units_i),
+      .state_i              (state_q),
+      .lane_i               (lane_q),
+      .channel_i            (channel_q),
+      .generation_i         (generation_q),
+      .kind_i               (kind_q),
+      .units_i              (units_q),
+      .free_now_i           (free_now),
+      .entry_write_i        (entry_write),
+      .entry_write_index_i  (entry_write_index),
+      .entry_write_data_i   (entry_write_data),
+      .pick_o               (issue_pick),
+      .pick_index_o         (issue_index),
+      .send_index_o         (send_index),
+      .abort_o              (issue_abort),
+      .done_o               (issue_done),
+      .done_units_o         (issue_units)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_state_q <= ISSUE_IDLE;
-      issue_index_q <= '0;
-      issue_units_q <= '0;
-      settle_q      <= '0;
-      flit_q        <= '0;
-    end else begin
-      if (settle_q != '0) begin
-        settle_q <= settle_q - 3'd1;
-      end
-      case (issue_state_q)
-        ISSUE_IDLE: begin
-          if (issue_pick) begin
-            issue_state_q <= ISSUE_READ;
-            issue_index_q <= issue_index;
-          end
-        end
-        ISSUE_READ: begin
-          issue_state_q <= ISSUE_SEND;
-        end
-        ISSUE_SEND: begin
-          if (issue_short) begin
-            issue_state_q <= ISSUE_IDLE;
-          end else begin
-            issue_state_q <= ISSUE_WAIT;
-            issue_units_q <= issue_units;
-            flit_q <= '0;
-            flit_q.sop <= 1'b1;
-            flit_q.eop <= 1'b1;
-            flit_q.urgent <= 1'b1;
-            flit_q.item.kind <= KIND_REQUEST;
-            flit_q.item.channel <= channel_q[issue_index_q];
-            flit_q.item.line <= LINE_BLOCK;
-            flit_q.item.position <= issue_entry.first;
-            flit_q.item.position_last <= issue_entry.last;
-            flit_q.item.timestamp <= time_i;
-            flit_q.item.length <= LengthW'(32);
-            flit_q.item.epoch <= issue_entry.epoch;
-            flit_q.item.first_in_packet <= 1'b1;
-            flit_q.item.last_in_packet <= 1'b1;
-            flit_q.data <= request_payload(
-                issue_entry.last,
-                widen(
-                    issue_index_q
-                ),
-                generation_q[issue_index_q] + 8'd1,
-                kind_q[issue_index_q],
-                issue_credit,
-                issue_entry.session
-            );
-          end
-        end
-        default: begin
-          if (issue_done || issue_abort) begin
-            issue_state_q <= ISSUE_IDLE;
-            settle_q      <= 3'd4;
-          end
-        end
-      endcase
-    end
-  end
-
-  assign request_valid_o = issue_state_q == ISSUE_WAIT;
-  assign request_flit_o  = flit_q;
-
-  // timeouts, compared against the registered deadline of each outstanding context
-  logic [  NumContexts-1:0] expired_q;
+  // deadlines
+  logic [        TickW-1:0] tick_count;
   logic                     timeout_go;
   logic [ContextIndexW-1:0] timeout_index;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      expired_q    <= '0;
-      tick_count_q <= '0;
-    end else begin
-      if (tick_i) begin
-        tick_count_q <= tick_count_q + TickW'(1);
-      end
-      // the flag holds from the deadline tick until the context leaves OUTSTANDING
-      for (int unsigned c = 0; c < NumContexts; c++) begin
-        expired_q[c] <= state_q[c] == CTX_OUTSTANDING
-            && (expired_q[c] || tick_count_q == deadline_q[c]);
-      end
-    end
-  end
-
-  always_comb begin
-    timeout_go    = 1'b0;
-    timeout_index = '0;
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      if (!timeout_go && expired_q[c] && state_q[c] == CTX_OUTSTANDING && !free_now[c]) begin
-        timeout_go    = 1'b1;
-        timeout_index = ContextIndexW'(c);
-      end
-    end
-  end
+  hfh_recov_timer #(
+      .CFG(CFG)
+  ) u_timer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tick_i         (tick_i),
+      .state_i        (state_q),
+      .deadline_i     (deadline_q),
+      .free_now_i     (free_now),
+      .tick_count_o   (tick_count),
+      .timeout_go_o   (timeout_go),
+      .timeout_index_o(timeout_index)
+  );
 
   // context updates, a free from the lanes wins over every other update
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -665,8 +282,9 @@ module hfh_recov_ctx
       end
     end else begin
       for (int unsigned c = 0; c < NumContexts; c++) begin
-        logic last_now;
-        logic release_now;
+        logic             last_now;
+        logic             release_now;
+        logic [TickW-1:0] timeout;
         last_now = 1'b0;
         for (int unsigned l = 0; l < NumLanes; l++) begin
           if (last_taken_i[l] && last_taken_context_i[l] == ContextW'(c)
@@ -674,6 +292,7 @@ module hfh_recov_ctx
             last_now = 1'b1;
           end
         end
+        timeout = settings[channel_q[c][ChannelIndexW-1:0]].request_timeout;
 
         // responses of an accepted frame take their bytes from the credit
         if (accept_i && accept_context_i == ContextW'(c)) begin
@@ -685,6 +304,12 @@ module hfh_recov_ctx
         end
         if (begin_sent_i && begin_sent_context_i == ContextW'(c)) begin
           begin_due_q[c] <= 1'b0;
+        end
+
+        // A record that left after its context was freed still used the next generation, so
+        // the generation moves on at every handshake to keep its answers from a later request.
+        if (issue_done && send_index == ContextIndexW'(c)) begin
+          generation_q[c] <= generation_q[c] + 8'd1;
         end
 
         // reservations are returned once no frame of the context is arriving
@@ -703,14 +328,13 @@ module hfh_recov_ctx
           channel_q[c]   <= channel_of(alloc_slot[SlotIndexW-1:2]);
           slot_q[c]      <= GapW'(alloc_slot);
           lane_q[c]      <= channel_lane_i[alloc_slot[SlotIndexW-1:2]];
-          kind_q[c]      <= pending_snapshot_q[alloc_slot] ? REQUEST_SNAPSHOT : REQUEST_RETRANSMIT;
-          retries_q[c]   <= settings_q[alloc_slot[SlotIndexW-1:2]].retries;
+          kind_q[c]      <= alloc_snapshot ? REQUEST_SNAPSHOT : REQUEST_RETRANSMIT;
+          retries_q[c]   <= settings[alloc_slot[SlotIndexW-1:2]].retries;
           requested_q[c] <= 1'b0;
           started_q[c]   <= 1'b0;
           begin_due_q[c] <= 1'b0;
           credit_q[c]    <= '0;
-        end else if (answer_done && answer_match && answer_index == ContextIndexW'(c)
-            && (state_q[c] == CTX_RANGE_WAIT || state_q[c] == CTX_LOST_WAIT)) begin
+        end else if (apply && apply_index == ContextIndexW'(c)) begin
           if (decide_free || decide_wait) begin
             state_q[c] <= CTX_FREE;
           end else if (decide_lost) begin
@@ -728,18 +352,15 @@ module hfh_recov_ctx
           state_q[c] <= CTX_QUERY;
         end else if (issue_pick && issue_index == ContextIndexW'(c)) begin
           state_q[c] <= CTX_ISSUING;
-        end else if (issue_abort && issue_index_q == ContextIndexW'(c) && state_q[c] == CTX_ISSUING) begin
+        end else if (issue_abort && send_index == ContextIndexW'(c) && state_q[c] == CTX_ISSUING) begin
           state_q[c] <= request_ring_enable_i ? CTX_ISSUE : CTX_QUERY;
-        end else if (issue_done && issue_index_q == ContextIndexW'(c) && state_q[c] == CTX_ISSUING) begin
+        end else if (issue_done && send_index == ContextIndexW'(c) && state_q[c] == CTX_ISSUING) begin
           state_q[c] <= CTX_OUTSTANDING;
-          generation_q[c] <= generation_q[c] + 8'd1;
-          deadline_q[c]   <= tick_count_q + (settings_q[channel_q[c][ChannelIndexW-1:0]]
-                             .request_timeout == '0 ? TickW'(1)
-                             : settings_q[channel_q[c][ChannelIndexW-1:0]].request_timeout);
+          deadline_q[c] <= tick_count + (timeout == '0 ? TickW'(1) : timeout);
           credit_q[c]     <= kind_q[c] == REQUEST_RETRANSMIT
-                           ? CreditW'(32'(issue_units_q) * UnitBytes)
-                           : CreditW'(32'(issue_units_q - UnitW'(2)) * UnitBytes);
-          units_q[c] <= issue_units_q;
+                           ? CreditW'(32'(issue_units) * UnitBytes)
+                           : CreditW'(32'(issue_units - UnitW'(2)) * UnitBytes);
+          units_q[c] <= issue_units;
           release_q[c] <= 1'b0;
         end else if (state_q[c] == CTX_OUTSTANDING
             && (last_now || (timeout_go && timeout_index == ContextIndexW'(c)))) begin
@@ -747,71 +368,6 @@ module hfh_recov_ctx
           credit_q[c]  <= '0;
           release_q[c] <= units_q[c] != '0 && !release_now;
         end
-      end
-    end
-  end
-
-  // pending slots and settings
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q          <= '0;
-      pending_snapshot_q <= '0;
-      for (int unsigned ch = 0; ch < NumChannels; ch++) begin
-        settings_q[ch] <= '0;
-      end
-    end else begin
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (pending_set[s]) begin
-          pending_q[s]          <= 1'b1;
-          pending_snapshot_q[s] <= pending_set_snapshot[s];
-        end else if (pending_clear[s] || (alloc_go && alloc_slot == SlotIndexW'(s))) begin
-          pending_q[s] <= 1'b0;
-        end
-      end
-      for (int unsigned l = 0; l < NumLanes; l++) begin
-        if (seq_event_valid_i[l] && seq_event_i[l].kind == RECOV_COMMIT) begin
-          settings_q[seq_event_i[l].channel[ChannelIndexW-1:0]] <= '{
-              recovery: channel_cfg_i[seq_event_i[l].channel[ChannelIndexW-1:0]].recovery,
-              request_timeout:
-              channel_cfg_i[
-              seq_event_i[l].channel[ChannelIndexW-1:0]
-              ].request_timeout,
-              retries: channel_cfg_i[seq_event_i[l].channel[ChannelIndexW-1:0]].retries
-          };
-        end
-      end
-    end
-  end
-
-  // reserved units of each lane, summed in two registered steps
-  logic [SumW-1:0] partial_q[NumLanes][SumGroups];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned l = 0; l < NumLanes; l++) begin
-        reserved_q[l] <= '0;
-        for (int unsigned g = 0; g < SumGroups; g++) begin
-          partial_q[l][g] <= '0;
-        end
-      end
-    end else begin
-      for (int unsigned l = 0; l < NumLanes; l++) begin
-        logic [SumW-1:0] total;
-        total = '0;
-        for (int unsigned g = 0; g < SumGroups; g++) begin
-          logic [SumW-1:0] part;
-          part = '0;
-          for (int unsigned k = 0; k < SumGroup; k++) begin
-            if (g * SumGroup + k < NumContexts) begin
-              if (lane_q[g*SumGroup+k] == 1'(l)) begin
-                part = part + SumW'(units_q[g*SumGroup+k]);
-              end
-            end
-          end
-          partial_q[l][g] <= part;
-          total = total + partial_q[l][g];
-        end
-        reserved_q[l] <= total;
       end
     end
   end
@@ -832,48 +388,11 @@ module hfh_recov_ctx
   assign stat_timeout_o = timeout_go;
 
 `ifndef SYNTHESIS
-  for (genvar l = 0; l < NumLanes; l++) begin : gen_check
-    range_no_overflow_a :
+  for (genvar c = 0; c < NumContexts; c++) begin : gen_check
+    outstanding_reserved_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        range_push[l] |-> range_count_q[l] != (RangeW + 1)'(RangeDepth) || range_pop[l]);
-
-    queries_bounded_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(queries_q[l]) <= QueryLimit);
-
-    // The previous cycle is kept in flops here, because Verilator mixed up the lanes of a
-    // |=> with $stable inside this generate loop.
-    logic           cmd_waiting_q;
-    hfh_recov_cmd_t cmd_waiting;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        cmd_waiting_q <= 1'b0;
-        cmd_waiting   <= '0;
-      end else begin
-        cmd_waiting_q <= cmd_valid_q[l] && !seq_cmd_ready_i[l];
-        cmd_waiting   <= cmd_q[l];
-      end
-    end
-
-    cmd_stable_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        cmd_waiting_q |-> cmd_valid_q[l] && cmd_q[l] == cmd_waiting);
+        state_q[c] == CTX_OUTSTANDING |-> units_q[c] != '0 && !release_q[c]);
   end
-
-  request_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      request_valid_o && !request_ready_i && request_ring_enable_i |=> !request_ring_enable_i
-      || request_valid_o && $stable(
-      request_flit_o
-  ));
-
-  alloc_free_context_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_go |-> state_q[alloc_index] == CTX_FREE);
-
-  issue_credit_floor_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_done |-> 32'(issue_units_q) >= MinimumUnits + 2);
 `endif
 
 endmodule

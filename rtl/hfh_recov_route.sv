@@ -99,7 +99,7 @@ module hfh_recov_route
   logic                             need_begin;
   logic                             need_end;
   logic                             has_beats;
-  logic                             lane;
+  logic                             lane_q;
   logic         [   BeatCountW-1:0] beats;
   logic                             begin_go;
   logic                             message_go;
@@ -113,7 +113,6 @@ module hfh_recov_route
   assign current = desc_q.generation == ctx_generation_i[index];
   assign snapshot = current && ctx_snapshot_i[index];
   assign session_ok = session_read == desc_q.session;
-  assign lane = channel_lane_i[desc_q.channel[$clog2(CFG.num_channels)-1:0]];
   assign has_beats = desc_q.kind == KIND_MESSAGE && desc_q.length != '0;
   assign beats = BeatCountW'((17'(desc_q.length) + 17'd63) >> 6);
   assign need_begin = snapshot && ctx_begin_due_i[index] && session_ok;
@@ -125,7 +124,7 @@ module hfh_recov_route
   logic lane_beat_room[NumLanes];
   logic room;
 
-  assign room = lane_desc_room[lane];
+  assign room = lane_desc_room[lane_q];
   assign begin_go = held_q && step_q == STEP_BEGIN && need_begin && room;
   assign message_go = held_q && (step_q == STEP_MESSAGE || (step_q == STEP_BEGIN && !need_begin))
       && (job_room || !has_beats) && (room || !session_ok);
@@ -172,11 +171,13 @@ module hfh_recov_route
     if (!rst_ni) begin
       held_q <= 1'b0;
       desc_q <= '0;
+      lane_q <= 1'b0;
       step_q <= STEP_BEGIN;
     end else begin
       if (take) begin
         held_q <= 1'b1;
         desc_q <= frame_desc_i;
+        lane_q <= channel_lane_i[frame_desc_i.channel[$clog2(CFG.num_channels)-1:0]];
         step_q <= STEP_BEGIN;
       end else if (done) begin
         held_q <= 1'b0;
@@ -240,7 +241,7 @@ module hfh_recov_route
 
   always_ff @(posedge clk_i) begin
     if (job_push) begin
-      job_queue_q[job_write_q] <= '{lane: lane, drop: !session_ok, beats: beats};
+      job_queue_q[job_write_q] <= '{lane: lane_q, drop: !session_ok, beats: beats};
     end
   end
 
@@ -259,7 +260,7 @@ module hfh_recov_route
     logic         desc_pop;
     logic         beat_pop;
 
-    assign desc_write[0] = write_desc && lane == 1'(l);
+    assign desc_write[0] = write_desc && lane_q == 1'(l);
     assign desc_write[1] = 1'b0;
     assign desc_write_data[0] = write_data;
     assign desc_write_data[1] = write_data;

@@ -11,6 +11,10 @@ rtl/hfh_frame.sv
 rtl/hfh_recov_pkg.sv
 rtl/hfh_recov_rx.sv
 rtl/hfh_recov_route.sv
+rtl/hfh_recov_alloc.sv
+rtl/hfh_recov_answer.sv
+rtl/hfh_recov_issue.sv
+rtl/hfh_recov_timer.sv
 rtl/hfh_recov_ctx.sv
 rtl/hfh_recov.sv
 dv/unit/recov_smoke/tb_recov_smoke.sv

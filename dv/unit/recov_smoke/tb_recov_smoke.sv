@@ -57,6 +57,7 @@ module tb_recov_smoke;
   logic                             request_valid;
   hfh_flit_t                        request_flit;
   logic                             request_ready = 1'b1;
+  logic                             hold_requests = 1'b0;
   logic                             space_ok = 1'b1;
   hfh_profile_t                     profiles             [CFG.num_profiles];
   logic              [ProfileW-1:0] channel_profiles     [CFG.num_channels];
@@ -185,7 +186,7 @@ module tb_recov_smoke;
         lane_desc_ready[l] = $urandom_range(0, 2) != 0;
         lane_beat_ready[l] = $urandom_range(0, 2) != 0;
       end
-      request_ready = $urandom_range(0, 2) != 0;
+      request_ready = $urandom_range(0, 2) != 0 && !hold_requests;
     end
   end
 
@@ -605,9 +606,44 @@ module tb_recov_smoke;
     settle();
     $display("credit per lane: passed");
 
-    if (counted("request") != 11) fail($sformatf("%0d requests counted", counted("request")));
+    // a record taken after its context was freed still uses up its generation
+    hold_requests = 1'b1;
+    post(ChannelLane, make_event(RECOV_PENDING, Channel, 1));
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 1000, 1001);
+    for (int waited = 0; !request_valid; waited++) begin
+      if (waited > WaitLimit) fail("no request record on offer");
+      @(negedge clk);
+    end
+    post(ChannelLane, make_event(RECOV_CLOSED, Channel, 1));
+    settle();
+    hold_requests = 1'b0;
+    wait_request(flit);
+    check_request(flit, Channel, 0, 10, 0, 1000, 1001, FullCredit);
+    post(ChannelLane, make_event(RECOV_PENDING, Channel, 2));
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    if (query.request_context != '0) fail("the freed context was not reused");
+    answer(ChannelLane, query, 1'b1, 1'b1, 1100, 1101);
+    wait_request(flit);
+    check_request(flit, Channel, 0, 11, 0, 1100, 1101, FullCredit);
+    mold_packet(Channel, 1000, 2, packet);
+    send_frame(8'hA1, 0, 10, 8'h01, 0, packet);
+    settle();
+    if (counted("generation") != 2)
+      fail("answer to the freed record not counted as RESPONSE_GENERATION");
+    if (descs[ChannelLane].size() != 0) fail("an answer to the freed record reached the lane");
+    mold_packet(Channel, 1100, 2, packet);
+    send_frame(8'hA1, 0, 11, 8'h01, 0, packet);
+    settle();
+    expect_messages(ChannelLane, Channel, 1100, 2, 0, 11, 1'b1, KIND_MESSAGE);
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b0, 1'b0, 0, 0);
+    settle();
+    $display("record after a free: passed");
+
+    if (counted("request") != 13) fail($sformatf("%0d requests counted", counted("request")));
     if (counted("timeout") != 3) fail($sformatf("%0d timeouts counted", counted("timeout")));
-    if (counted("response") != 6) fail($sformatf("%0d responses counted", counted("response")));
+    if (counted("response") != 7) fail($sformatf("%0d responses counted", counted("response")));
     $display("TEST PASSED");
     $finish;
   end
