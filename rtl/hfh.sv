@@ -445,6 +445,7 @@ module hfh #(
       .request_flit_i     (request_flit),
       .request_ready_o    (request_ready),
       .subscription_i     (subscription),
+      .channel_cfg_i      (channel_cfg),
       .ring_cfg_i         (ring_cfg),
       .quantum_i          (quantum),
       .urgent_rate_i      (urgent_rate),

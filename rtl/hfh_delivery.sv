@@ -19,6 +19,7 @@ module hfh_delivery #(
     output logic               request_ready_o,
 
     input hfh_pkg::hfh_subscription_t        subscription_i[CFG.num_channels],
+    input hfh_pkg::hfh_channel_cfg_t         channel_cfg_i [CFG.num_channels],
     input hfh_pkg::hfh_ring_cfg_t            ring_cfg_i    [ CFG.num_rings+1],
     input logic                       [15:0] quantum_i,
     input logic                       [15:0] urgent_rate_i,
@@ -50,11 +51,15 @@ module hfh_delivery #(
   localparam int unsigned NumRings = CFG.num_rings;
   localparam int unsigned NumLanes = CFG.num_lanes;
 
-  // ring settings seen by hfh_fanout
-  logic       ring_enable   [NumRings];
-  logic [4:0] ring_size_log2[NumRings];
+  // channel and ring settings seen by hfh_fanout
+  logic       channel_enable[CFG.num_channels];
+  logic       ring_enable   [        NumRings];
+  logic [4:0] ring_size_log2[        NumRings];
 
   always_comb begin
+    for (int unsigned c = 0; c < CFG.num_channels; c++) begin
+      channel_enable[c] = channel_cfg_i[c].enable;
+    end
     for (int unsigned r = 0; r < NumRings; r++) begin
       ring_enable[r]    = ring_cfg_i[r].enable;
       ring_size_log2[r] = ring_cfg_i[r].size_log2;
@@ -105,6 +110,7 @@ module hfh_delivery #(
       .lane_valid_i      (lane_valid_i),
       .lane_flit_i       (lane_flit_i),
       .subscription_i    (subscription_i),
+      .channel_enable_i  (channel_enable),
       .ring_enable_i     (ring_enable),
       .ring_size_log2_i  (ring_size_log2),
       .pop_valid_i       (queue_pop),

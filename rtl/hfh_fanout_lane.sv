@@ -14,6 +14,7 @@ module hfh_fanout_lane #(
     input hfh_pkg::hfh_flit_t lane_flit_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input hfh_pkg::hfh_subscription_t subscription_i[CFG.num_channels],
+    input logic channel_enable_i[CFG.num_channels],
     input logic ring_enable_i[CFG.num_rings],
     input logic [16:0] ring_limit_i[CFG.num_rings],
     input logic [AllocW-1:0] alloc_i[CFG.num_rings],
@@ -36,6 +37,7 @@ module hfh_fanout_lane #(
   import hfh_pkg::*;
 
   localparam int unsigned NumRings = CFG.num_rings;
+  localparam int unsigned NumChannels = CFG.num_channels;
   localparam int unsigned Capacity = CFG.queue_beats;
   localparam int unsigned ConsumedW = PacketFlitsW;
   localparam int unsigned FlitsW = LengthW - 5;
@@ -121,6 +123,28 @@ module hfh_fanout_lane #(
   logic              [      AllocW-1:0] reserve             [NumRings];
   logic              [      AllocW-1:0] unreserve           [NumRings];
 
+  // release of open packets at a channel disable
+  logic              [ NumChannels-1:0] open_q;
+  logic                                 pick_valid;
+  logic              [ChannelAddrW-1:0] pick_channel;
+  logic                                 pick_valid_q;
+  logic              [ChannelAddrW-1:0] pick_channel_q;
+  logic                                 sweep_read;
+  logic                                 sweep_decide_q;
+  logic                                 sweep_settle_q;
+  logic              [ChannelAddrW-1:0] sweep_channel_q;
+  logic                                 sweep_forward_q;
+  row_t                                 sweep_row;
+  row_t                                 sweep_row_next;
+  logic              [      AllocW-1:0] sweep_release       [NumRings];
+  logic              [    NumRings-1:0] sweep_open;
+  logic              [    NumRings-1:0] item_open;
+
+  // contiguity RAM write, from an item or a sweep
+  logic                                 row_write;
+  logic              [ChannelAddrW-1:0] write_channel;
+  row_t                                 write_row;
+
   // item size, record bytes and the expected position after the item
   assign in_item = lane_flit_i.item;
 
@@ -172,8 +196,7 @@ module hfh_fanout_lane #(
   assign in_sop = lane_valid_i && lane_flit_i.sop;
   assign in_channel = in_item.channel[ChannelAddrW-1:0];
   assign in_subscription = subscription_i[in_channel];
-  assign in_forward = in_sop && decide_start
-      && (in_channel == decide_item_q.channel[ChannelAddrW-1:0]);
+  assign in_forward = in_sop && row_write && (in_channel == write_channel);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,30 +235,102 @@ module hfh_fanout_lane #(
   end
 
   // contiguity memory, one row of all rings per channel
+  assign row_write = decide_start || sweep_decide_q;
+  assign write_channel = decide_start ? decide_item_q.channel[ChannelAddrW-1:0] : sweep_channel_q;
+  assign write_row = decide_start ? row_next : sweep_row_next;
+
   hfh_ram_1r1w #(
       .DEPTH(CFG.num_channels),
       .WIDTH($bits(row_t))
   ) u_contiguity_ram (
       .clk_i       (clk_i),
-      .write_i     (decide_start),
-      .write_addr_i(decide_item_q.channel[ChannelAddrW-1:0]),
-      .write_data_i(row_bits_t'(row_next)),
-      .read_i      (in_sop),
-      .read_addr_i (in_channel),
+      .write_i     (row_write),
+      .write_addr_i(write_channel),
+      .write_data_i(row_bits_t'(write_row)),
+      .read_i      (in_sop || sweep_read),
+      .read_addr_i (in_sop ? in_channel : pick_channel_q),
       .read_data_o (ram_bits)
   );
 
   assign ram_row = row_t'(ram_bits);
 
-  // the row written by the previous item of the same channel is not yet in the RAM
+  // a row written in the cycle it is read is not yet in the RAM
   always_ff @(posedge clk_i) begin
-    if (decide_start) begin
-      forward_row_q <= row_next;
+    if (row_write) begin
+      forward_row_q <= write_row;
     end
   end
 
   assign decide_start = decide_valid_q && decide_sop_q;
   assign row = decide_forward_q ? forward_row_q : ram_row;
+
+  // channels with an unused packet reservation in some ring
+  always_comb begin
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      item_open[r] = known_next[r] && row_next[r].state == STATE_PACKET
+          && row_next[r].reserved != row_next[r].consumed;
+      sweep_open[r] = row_known_i[r] && sweep_row_next[r].state == STATE_PACKET
+          && sweep_row_next[r].reserved != sweep_row_next[r].consumed;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else if (row_write) begin
+      open_q[write_channel] <= decide_start ? |item_open : |sweep_open;
+    end
+  end
+
+  // a disabled channel returns its open reservations through the RAM port left free by items
+  always_comb begin
+    pick_valid   = 1'b0;
+    pick_channel = '0;
+    for (int c = NumChannels - 1; c >= 0; c--) begin
+      if (open_q[c] && !channel_enable_i[c]) begin
+        pick_valid   = 1'b1;
+        pick_channel = ChannelAddrW'(c);
+      end
+    end
+  end
+
+  // the pick is one cycle old, and the two cycles after a sweep wait for its open bit
+  assign sweep_read = pick_valid_q && !channel_enable_i[pick_channel_q] && !in_sop
+      && !sweep_decide_q && !sweep_settle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q    <= 1'b0;
+      pick_channel_q  <= '0;
+      sweep_decide_q  <= 1'b0;
+      sweep_settle_q  <= 1'b0;
+      sweep_channel_q <= '0;
+      sweep_forward_q <= 1'b0;
+    end else begin
+      pick_valid_q    <= pick_valid;
+      pick_channel_q  <= pick_channel;
+      sweep_decide_q  <= sweep_read;
+      sweep_settle_q  <= sweep_decide_q;
+      sweep_forward_q <= sweep_read && row_write && (pick_channel_q == write_channel);
+      if (sweep_read) begin
+        sweep_channel_q <= pick_channel_q;
+      end
+    end
+  end
+
+  // a continuation still on its way is then charged on its own, as a message beyond the bound
+  assign sweep_row = sweep_forward_q ? forward_row_q : ram_row;
+
+  always_comb begin
+    sweep_row_next = sweep_row;
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      sweep_release[r] = '0;
+      if (row_known_i[r] && ring_enable_i[r] && sweep_row[r].state == STATE_PACKET) begin
+        sweep_release[r] = AllocW'(SumW'(sweep_row[r].reserved) - SumW'(sweep_row[r].consumed));
+        sweep_row_next[r].reserved = sweep_row[r].consumed;
+      end
+    end
+  end
 
   // item class
   assign is_message = decide_item_q.kind == KIND_MESSAGE;
@@ -423,20 +518,23 @@ module hfh_fanout_lane #(
       write_gap_first_o[r] = row[r].expected;
       write_gap_urgent_o[r] = decide_gap_urgent_q[r];
       reserve_o[r] = decide_start ? reserve[r] : '0;
-      release_o[r] = decide_start ? unreserve[r] : '0;
+      release_o[r] = decide_start ? unreserve[r] : (sweep_decide_q ? sweep_release[r] : '0);
       drop_o[r] = decide_start && subscribed[r] && !admit[r];
     end
   end
 
   assign write_bytes_o = decide_bytes_q;
   assign row_write_o   = decide_start;
-  assign row_channel_o = decide_item_q.channel[ChannelAddrW-1:0];
+  assign row_channel_o = write_channel;
   assign row_known_o   = known_next;
 
 `ifndef SYNTHESIS
   channel_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_sop |-> 32'(lane_flit_i.item.channel) < CFG.num_channels);
+
+  sweep_between_items_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(decide_start && sweep_decide_q));
 
   sop_starts_item_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) decide_start |-> !item_open_q);

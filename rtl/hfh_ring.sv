@@ -127,8 +127,8 @@ module hfh_ring #(
     RingDrain
   } ring_state_e;
 
-  ring_state_e                 ring_state_q  [Rings];
-  logic            [      1:0] error_q       [Rings];
+  ring_state_e                 ring_state_q   [Rings];
+  logic            [      1:0] error_q        [Rings];
   logic            [Rings-1:0] ring_active;
   logic            [Rings-1:0] ring_clear;
   logic            [Rings-1:0] drained;
@@ -149,6 +149,10 @@ module hfh_ring #(
   logic            [     31:0] done_value;
   logic            [      1:0] done_response;
   logic                        done_error;
+  logic                        error_valid;
+  logic            [RingW-1:0] error_ring;
+  logic            [      1:0] error_response;
+  logic            [Rings-1:0] irq_block_q;
 
   assign done_error = done_response == RespSlvErr || done_response == RespDecErr;
 
@@ -168,6 +172,7 @@ module hfh_ring #(
         ring_state_q[r] <= RingOff;
         error_q[r]      <= '0;
       end
+      irq_block_q <= '0;
     end else begin
       for (int r = 0; r < Rings; r++) begin
         case (ring_state_q[r])
@@ -192,9 +197,16 @@ module hfh_ring #(
         // an error holds the ring stopped until software clears its enable
         if (!ring_cfg_i[r].enable && ring_state_q[r] == RingOff) begin
           error_q[r] <= '0;
-        end else if (done_valid && done_error && done_ring == RingW'(r) &&
-                     ring_state_q[r] != RingOff) begin
-          error_q[r] <= error_q[r] | {done_response == RespDecErr, done_response == RespSlvErr};
+        end else if (error_valid && error_ring == RingW'(r) && ring_state_q[r] != RingOff) begin
+          error_q[r] <= error_q[r] | {error_response == RespDecErr, error_response == RespSlvErr};
+        end
+
+        // a ring stopped by a write error raises no interrupt until it is enabled again, while
+        // error_q already clears when software takes the enable away
+        if (ring_state_q[r] == RingOff && ring_cfg_i[r].enable && error_q[r] == 2'b00) begin
+          irq_block_q[r] <= 1'b0;
+        end else if (error_valid && error_ring == RingW'(r) && ring_state_q[r] != RingOff) begin
+          irq_block_q[r] <= 1'b1;
         end
       end
     end
@@ -479,24 +491,27 @@ module hfh_ring #(
   hfh_ring_track #(
       .CFG(CFG)
   ) u_track (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .alloc_valid_i  (alloc_valid_q),
-      .alloc_ring_i   (alloc_ring_q),
-      .alloc_publish_i(alloc_publish_q),
-      .alloc_beats_i  (alloc_beats_q),
-      .alloc_value_i  (alloc_value_q),
-      .b_valid_i      (m_axi_i.b_valid),
-      .b_i            (m_axi_i.b),
-      .b_ready_o      (b_ready),
-      .bursts_o       (bursts),
-      .beats_o        (beats),
-      .busy_o         (track_busy),
-      .done_valid_o   (done_valid),
-      .done_ring_o    (done_ring),
-      .done_publish_o (done_publish),
-      .done_value_o   (done_value),
-      .done_response_o(done_response)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_valid_i   (alloc_valid_q),
+      .alloc_ring_i    (alloc_ring_q),
+      .alloc_publish_i (alloc_publish_q),
+      .alloc_beats_i   (alloc_beats_q),
+      .alloc_value_i   (alloc_value_q),
+      .b_valid_i       (m_axi_i.b_valid),
+      .b_i             (m_axi_i.b),
+      .b_ready_o       (b_ready),
+      .bursts_o        (bursts),
+      .beats_o         (beats),
+      .busy_o          (track_busy),
+      .done_valid_o    (done_valid),
+      .done_ring_o     (done_ring),
+      .done_publish_o  (done_publish),
+      .done_value_o    (done_value),
+      .done_response_o (done_response),
+      .error_valid_o   (error_valid),
+      .error_ring_o    (error_ring),
+      .error_response_o(error_response)
   );
 
   // the tracker takes an issued burst one cycle later, when a slot freed by a response in the
@@ -564,7 +579,7 @@ module hfh_ring #(
   always_comb begin
     record_bytes_o = record_valid ? record_size : '0;
     for (int r = 0; r < Rings; r++) begin
-      irq_o[r]               = irq[r] && error_q[r] == 2'b00;
+      irq_o[r]               = irq[r] && error_q[r] == 2'b00 && !irq_block_q[r];
       irq_status_o[r]        = irq_status[r];
       ring_room_o[r]         = ring_room[r];
       ring_active_o[r]       = ring_active[r];

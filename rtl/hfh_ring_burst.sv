@@ -69,6 +69,9 @@ module hfh_ring_burst #(
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [2:0] SizeBeat = 3'd6;
 
+  // data bursts that may pass a waiting writeback before it goes first
+  localparam int unsigned PostPatience = 4;
+
   // per-ring positions in the ring's byte stream
   logic [     31:0] written_q      [Rings];
   logic [     31:0] complete_q     [Rings];
@@ -155,13 +158,29 @@ module hfh_ring_burst #(
   logic             room;
   logic             take_post;
   logic             take_data;
+  logic             post_first;
+  logic [      2:0] post_wait_q;
   logic [RingW-1:0] pick;
 
   assign aw_free = !aw_valid_o || aw_ready_i;
   assign room = aw_free && wq_room_i && !quiesce_i && bursts_i < burst_limit_i &&
       beats_i < beat_limit_i;
-  assign take_post = room && post_valid_i;
-  assign take_data = room && !post_valid_i && (|eligible);
+  // A writeback goes when no data burst is eligible or after PostPatience data bursts have passed
+  // it. Publish timers of all rings expire on the same tick, and writebacks issued ahead of data
+  // would hold every ring's records behind them.
+  assign post_first = post_valid_i && (!(|eligible) || 32'(post_wait_q) >= PostPatience);
+  assign take_post = room && post_first;
+  assign take_data = room && !post_first && (|eligible);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_wait_q <= '0;
+    end else if (!post_valid_i || take_post) begin
+      post_wait_q <= '0;
+    end else if (take_data) begin
+      post_wait_q <= post_wait_q + 3'd1;
+    end
+  end
 
   always_comb begin
     pick = '0;

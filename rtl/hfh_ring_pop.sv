@@ -217,6 +217,7 @@ module hfh_ring_pop #(
   logic      [      CountW-1:0] flit_count_q;
   logic                         flit_take;
   logic                         flit_push;
+  logic                         discard_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -238,7 +239,8 @@ module hfh_ring_pop #(
   assign flit_valid = pop_flit_valid_i || request_late_valid_q[1];
   assign flit_incoming = request_late_valid_q[1] ? request_late_q[1] : pop_flit_i;
   assign ctx_flit_o = (flit_count_q != '0) ? flit_fifo_q[flit_read_q] : flit_incoming;
-  assign flit_take = ctx_valid_o && !ctx_o.marker;
+  // a discarded tag still owns a flit, which leaves in the cycle its context would have
+  assign flit_take = (ctx_valid_o && !ctx_o.marker) || discard_q;
   assign flit_push = flit_valid && !(flit_count_q == '0 && flit_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -440,8 +442,10 @@ module hfh_ring_pop #(
     if (!rst_ni) begin
       ctx_valid_o <= 1'b0;
       ctx_o       <= '0;
+      discard_q   <= 1'b0;
     end else begin
       ctx_valid_o <= action;
+      discard_q   <= take && discard;
       if (action) begin
         ctx_o.marker       <= action_marker;
         ctx_o.request      <= head.request;
@@ -564,6 +568,9 @@ module hfh_ring_pop #(
   flit_present_for_group_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flit_take |-> flit_count_q != '0 || flit_valid);
+
+  discard_without_group_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(discard_q && ctx_valid_o));
 
   one_flit_source_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

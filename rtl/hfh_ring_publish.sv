@@ -105,24 +105,23 @@ module hfh_ring_publish #(
   end
 
   // per-ring publish state
-  logic [     31:0] last_end_q    [Rings];
+  logic [     31:0] last_end_q   [Rings];
   logic [Rings-1:0] timer_run_q;
-  logic [TickW-1:0] timer_q       [Rings];
+  logic [TickW-1:0] timer_q      [Rings];
   logic [Rings-1:0] due_q;
   logic [Rings-1:0] next_due_q;
   logic [Rings-1:0] error_seen_q;
-  logic [     31:0] target_q      [Rings];
+  logic [     31:0] target_q     [Rings];
   logic [Rings-1:0] target_new_q;
   logic [Rings-1:0] covered_q;
-  logic [Rings-1:0] outstanding_q;
-  logic [     31:0] count_q       [Rings];
-  logic [     31:0] acked_q       [Rings];
+  logic [     31:0] count_q      [Rings];
+  logic [     31:0] acked_q      [Rings];
   logic [Rings-1:0] irq_status_q;
   logic [Rings-1:0] eligible;
 
   always_comb begin
     for (int r = 0; r < Rings; r++) begin
-      eligible[r] = due_q[r] && covered_q[r] && !target_new_q[r] && !outstanding_q[r] &&
+      eligible[r] = due_q[r] && covered_q[r] && !target_new_q[r] &&
           ring_active_i[r] && !error_seen_q[r] && !quiesce_i;
     end
   end
@@ -172,8 +171,9 @@ module hfh_ring_publish #(
   logic [Rings-1:0] done_here;
   logic [Rings-1:0] expire;
   logic [Rings-1:0] start;
-  logic [     31:0] end_now     [Rings];
-  logic [     31:0] acked_next  [Rings];
+  logic [Rings-1:0] begin_publish;
+  logic [     31:0] end_now       [Rings];
+  logic [     31:0] acked_next    [Rings];
 
   always_comb begin
     for (int r = 0; r < Rings; r++) begin
@@ -184,6 +184,8 @@ module hfh_ring_publish #(
       expire[r] = timer_run_q[r] && tick_i && publish_timer_i[r] != '0 &&
           timer_q[r] + TickW'(1) >= publish_timer_i[r];
       start[r] = expire[r] || (record_here[r] && verdict_fire_q);
+      // a collected publish begins when it takes its target at the issue of the waiting one
+      begin_publish[r] = issue_here[r] ? (next_due_q[r] || start[r]) : (start[r] && !due_q[r]);
       acked_next[r] = (done_here[r] && !done_publish_i && !done_error_i && !error_seen_q[r]) ?
           done_value_i : acked_q[r];
     end
@@ -191,16 +193,15 @@ module hfh_ring_publish #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q        <= '0;
-      timer_run_q   <= '0;
-      due_q         <= '0;
-      next_due_q    <= '0;
-      error_seen_q  <= '0;
-      target_new_q  <= '0;
-      covered_q     <= '0;
-      outstanding_q <= '0;
-      irq_status_q  <= '0;
-      publish_o     <= '0;
+      turn_q       <= '0;
+      timer_run_q  <= '0;
+      due_q        <= '0;
+      next_due_q   <= '0;
+      error_seen_q <= '0;
+      target_new_q <= '0;
+      covered_q    <= '0;
+      irq_status_q <= '0;
+      publish_o    <= '0;
       for (int r = 0; r < Rings; r++) begin
         last_end_q[r]          <= '0;
         timer_q[r]             <= '0;
@@ -228,15 +229,15 @@ module hfh_ring_publish #(
           error_seen_q[r]        <= 1'b0;
           target_q[r]            <= '0;
           target_new_q[r]        <= 1'b0;
-          outstanding_q[r]       <= 1'b0;
           count_q[r]             <= '0;
           acked_q[r]             <= '0;
           published_pointer_o[r] <= '0;
         end else begin
           last_end_q[r] <= end_now[r];
 
-          // the timer starts at the first record after a publish started
-          if (start[r]) begin
+          // the timer starts at the first record after a publish began, and an expiry collected
+          // into a waiting publish stops it until then
+          if (begin_publish[r] || expire[r]) begin
             timer_run_q[r] <= 1'b0;
           end else if (record_here[r] && !timer_run_q[r]) begin
             timer_run_q[r] <= 1'b1;
@@ -266,14 +267,10 @@ module hfh_ring_publish #(
           end
 
           if (issue_here[r]) begin
-            outstanding_q[r]       <= 1'b1;
             count_q[r]             <= count_q[r] + 32'd1;
             published_pointer_o[r] <= target_q[r] & ring_mask_i[r];
           end
 
-          if (done_here[r] && done_publish_i) begin
-            outstanding_q[r] <= 1'b0;
-          end
           // nothing at or after a failed burst is ever published
           if (done_here[r] && done_error_i) begin
             error_seen_q[r] <= 1'b1;
@@ -304,10 +301,6 @@ module hfh_ring_publish #(
 `ifndef SYNTHESIS
   post_only_when_eligible_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) post_issue_i |-> post_valid);
-
-  one_writeback_per_ring_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      post_issue_i |-> (outstanding_q & eligible) == '0);
 
   writeback_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -27,7 +27,11 @@ module hfh_ring_track #(
     output logic [hfh_pkg::RingW-1:0] done_ring_o,
     output logic                      done_publish_o,
     output logic [              31:0] done_value_o,
-    output logic [               1:0] done_response_o
+    output logic [               1:0] done_response_o,
+
+    output logic                      error_valid_o,
+    output logic [hfh_pkg::RingW-1:0] error_ring_o,
+    output logic [               1:0] error_response_o
 );
 
   import hfh_pkg::*;
@@ -230,10 +234,16 @@ module hfh_ring_track #(
     end
   end
 
-  assign done_valid_o    = done_valid_q;
-  assign done_ring_o     = done_ring_q;
-  assign done_publish_o  = done_entry.publish;
-  assign done_value_o    = done_entry.value;
+  // an error stops its ring a cycle before the entry of the burst is read, and bit 1 of the
+  // response is set for SLVERR and DECERR alike
+  assign error_valid_o = retire && response_code_q[1];
+  assign error_ring_o = response_ring_q;
+  assign error_response_o = response_code_q;
+
+  assign done_valid_o = done_valid_q;
+  assign done_ring_o = done_ring_q;
+  assign done_publish_o = done_entry.publish;
+  assign done_value_o = done_entry.value;
   assign done_response_o = done_code_q;
 
 `ifndef SYNTHESIS

@@ -36,7 +36,7 @@ module hfh_ring_wdata #(
 
   import hfh_pkg::*;
 
-  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueDepth = 16;
   localparam int unsigned QueueW = $clog2(QueueDepth);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutW = $clog2(OutDepth);

@@ -62,28 +62,32 @@ module hfh_sched #(
     CLASS_DWRR   = 2'd3
   } class_e;
 
-  // first requesting slot after the pointer, wrapping around
-  function automatic logic [SlotAddrW-1:0] pick_after(input logic [NumSlots-1:0] request,
-                                                      input logic [SlotAddrW-1:0] pointer);
-    logic [SlotAddrW-1:0] first;
-    logic [SlotAddrW-1:0] after;
-    logic                 found_first;
-    logic                 found_after;
-    first = pointer;
-    after = pointer;
-    found_first = 1'b0;
-    found_after = 1'b0;
+  // first requesting slot after the pointer, wrapping around, as a one-hot vector
+  function automatic logic [NumSlots-1:0] pick_after(input logic [NumSlots-1:0] request,
+                                                     input logic [SlotAddrW-1:0] pointer);
+    logic [NumSlots-1:0] after;
+    logic [NumSlots-1:0] pool;
+    logic [NumSlots-1:0] first;
+    logic                below;
+    after = request & ({NumSlots{1'b1}} << (32'(pointer) + 1));
+    pool  = (after != '0) ? after : request;
+    below = 1'b0;
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      if (request[s] && !found_first) begin
-        first = SlotAddrW'(s);
-        found_first = 1'b1;
-      end
-      if (request[s] && SlotAddrW'(s) > pointer && !found_after) begin
-        after = SlotAddrW'(s);
-        found_after = 1'b1;
+      first[s] = pool[s] && !below;
+      below = below || pool[s];
+    end
+    return first;
+  endfunction
+
+  function automatic logic [SlotAddrW-1:0] slot_index(input logic [NumSlots-1:0] one_hot);
+    logic [SlotAddrW-1:0] index;
+    index = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (one_hot[s]) begin
+        index = index | SlotAddrW'(s);
       end
     end
-    return found_after ? after : first;
+    return index;
   endfunction
 
   function automatic logic signed [BucketW-1:0] clamp_bucket(input logic signed [BucketW+1:0] value,
@@ -106,6 +110,20 @@ module hfh_sched #(
     return DeficitW'(value);
   endfunction
 
+  // the charge is twice the head less 8, so half the credit plus 4 is compared with the head
+  // itself, which keeps the adder on the register side of the compare
+  function automatic logic credit_covers(input logic signed [CreditW-1:0] credit,
+                                         input logic [BytesW-1:0] head);
+    logic signed [CreditW:0] half;
+    half = ($signed({credit[CreditW-1], credit}) + (CreditW + 1)'(8)) >>> 1;
+    return half >= $signed((CreditW + 1)'(head));
+  endfunction
+
+  function automatic logic reaches(input logic signed [DeficitW+1:0] amount,
+                                   input logic [BytesW-1:0] head);
+    return amount >= $signed((DeficitW + 2)'(head));
+  endfunction
+
   // pop register
   logic                        pop_valid_q;
   logic        [    RingW-1:0] pop_ring_q;
@@ -114,12 +132,12 @@ module hfh_sched #(
   logic        [SlotAddrW-1:0] hold_slot_q;
 
   // per slot state
-  logic signed [  BucketW-1:0] urgent_bucket_q  [NumSlots];
-  logic signed [  BucketW-1:0] min_bucket_q     [NumSlots];
-  logic signed [ DeficitW-1:0] deficit_q        [NumSlots];
-  logic signed [  CreditW-1:0] credit_q         [NumSlots];
-  logic        [ QuantumW-1:0] quantum_q        [NumSlots];
-  logic signed [  BucketW-1:0] min_cap_q        [NumSlots];
+  logic signed [  BucketW-1:0] urgent_bucket_q   [NumSlots];
+  logic signed [  BucketW-1:0] min_bucket_q      [NumSlots];
+  logic signed [ DeficitW-1:0] deficit_q         [NumSlots];
+  logic signed [  CreditW-1:0] credit_q          [NumSlots];
+  logic        [ QuantumW-1:0] quantum_q         [NumSlots];
+  logic signed [  BucketW-1:0] min_cap_q         [NumSlots];
   logic        [ NumRings-1:0] lane_turn_q;
   logic        [SlotAddrW-1:0] urgent_pointer_q;
   logic        [SlotAddrW-1:0] min_pointer_q;
@@ -131,23 +149,26 @@ module hfh_sched #(
   logic        [ NumSlots-1:0] slot_avail;
   logic        [ NumSlots-1:0] slot_lane;
   logic        [ NumSlots-1:0] slot_urgent;
-  logic        [   BytesW-1:0] slot_head        [NumSlots];
-  logic        [   FlitsW-1:0] slot_flits       [NumSlots];
+  logic        [   BytesW-1:0] slot_head         [NumSlots];
+  logic        [ NumSlots-1:0] head_fits;
+  logic        [ NumSlots-1:0] head_covers;
+  logic        [ NumSlots-1:0] head_covers_visit;
+  logic        [   FlitsW-1:0] slot_flits        [NumSlots];
   logic        [ NumSlots-1:0] slot_fits;
   logic        [ NumSlots-1:0] slot_ok;
   logic        [ NumSlots-1:0] slot_live;
 
   // precomputed updates
-  logic signed [  CreditW-1:0] charge           [NumSlots];
-  logic signed [  CreditW-1:0] credit_keep      [NumSlots];
-  logic signed [  CreditW-1:0] credit_take      [NumSlots];
-  logic signed [  BucketW-1:0] urgent_keep      [NumSlots];
-  logic signed [  BucketW-1:0] urgent_take      [NumSlots];
-  logic signed [  BucketW-1:0] min_keep         [NumSlots];
-  logic signed [  BucketW-1:0] min_take         [NumSlots];
-  logic signed [ DeficitW-1:0] deficit_take     [NumSlots];
-  logic signed [ DeficitW-1:0] deficit_visit    [NumSlots];
-  logic signed [ DeficitW-1:0] deficit_spend    [NumSlots];
+  logic signed [  CreditW-1:0] charge            [NumSlots];
+  logic signed [  CreditW-1:0] credit_keep       [NumSlots];
+  logic signed [  CreditW-1:0] credit_take       [NumSlots];
+  logic signed [  BucketW-1:0] urgent_keep       [NumSlots];
+  logic signed [  BucketW-1:0] urgent_take       [NumSlots];
+  logic signed [  BucketW-1:0] min_keep          [NumSlots];
+  logic signed [  BucketW-1:0] min_take          [NumSlots];
+  logic signed [ DeficitW-1:0] deficit_take      [NumSlots];
+  logic signed [ DeficitW-1:0] deficit_visit     [NumSlots];
+  logic signed [ DeficitW-1:0] deficit_spend     [NumSlots];
   logic        [ NumSlots-1:0] covers;
   logic        [ NumSlots-1:0] covers_visit;
 
@@ -155,9 +176,16 @@ module hfh_sched #(
   logic        [ NumSlots-1:0] urgent_open;
   logic        [ NumSlots-1:0] min_open;
   logic        [ NumSlots-1:0] dwrr_open;
-  logic        [SlotAddrW-1:0] urgent_pick;
-  logic        [SlotAddrW-1:0] min_pick;
+  logic        [ NumSlots-1:0] urgent_hot;
+  logic        [ NumSlots-1:0] min_hot;
+  logic        [ NumSlots-1:0] visit_hot;
+  logic        [ NumSlots-1:0] turn_hot;
+  logic        [ NumSlots-1:0] chosen_hot;
+  logic        [ NumSlots-1:0] visited_hot;
   logic        [SlotAddrW-1:0] visit_pick;
+  logic        [   BytesW-1:0] choice_head;
+  logic        [   FlitsW-1:0] choice_flits;
+  logic                        choice_lane;
   logic                        turn_go;
   logic                        turn_wait;
   logic                        choose;
@@ -166,27 +194,42 @@ module hfh_sched #(
   logic        [SlotAddrW-1:0] choice_slot;
   logic                        visit;
 
+  // compares against both lane heads are made before the lane is known, because the queue
+  // status inputs arrive late in the cycle
   always_comb begin
     for (int unsigned r = 0; r < NumRings; r++) begin
-      logic [NumLanes-1:0] present;
-      logic [NumLanes-1:0] blocked;
-      logic [NumLanes-1:0] usable;
-      logic [NumLanes-1:0] more;
-      logic [  BytesW-1:0] head   [NumLanes];
+      logic        [NumLanes-1:0] present;
+      logic        [NumLanes-1:0] blocked;
+      logic        [NumLanes-1:0] usable;
+      logic        [NumLanes-1:0] more;
+      logic        [NumLanes-1:0] fits;
+      logic        [NumLanes-1:0] enough;
+      logic        [NumLanes-1:0] enough_visit;
+      logic        [  BytesW-1:0] head         [NumLanes];
+      logic signed [DeficitW+1:0] deficit_wide;
+      logic signed [DeficitW+1:0] visit_wide;
+      deficit_wide = (DeficitW + 2)'(deficit_q[r]);
+      visit_wide   = deficit_wide + $signed((DeficitW + 2)'(quantum_q[r]));
       for (int unsigned l = 0; l < NumLanes; l++) begin
         present[l] = queue_present_i[r][l];
-        more[l]    = queue_more_i[r][l];
+        more[l] = queue_more_i[r][l];
         // the status of a queue popped this cycle still shows the record being popped
         blocked[l] = pop_valid_q && pop_ring_q == RingW'(r) && pop_lane_q == 1'(l);
-        usable[l]  = blocked[l] ? more[l] && queue_next_valid_i[r][l] : present[l];
-        head[l]    = blocked[l] ? queue_next_bytes_i[r][l] : queue_head_bytes_i[r][l];
+        usable[l] = blocked[l] ? more[l] && queue_next_valid_i[r][l] : present[l];
+        head[l] = blocked[l] ? queue_next_bytes_i[r][l] : queue_head_bytes_i[r][l];
+        fits[l] = credit_covers(credit_q[r], head[l]);
+        enough[l] = reaches(deficit_wide, head[l]);
+        enough_visit[l] = reaches(visit_wide, head[l]);
       end
-      slot_data[r]   = |present;
-      slot_stale[r]  = |(blocked & more & ~usable);
-      slot_avail[r]  = |usable;
-      slot_lane[r]   = usable[1] && (!usable[0] || lane_turn_q[r]);
-      slot_head[r]   = head[slot_lane[r]];
+      slot_data[r] = |present;
+      slot_stale[r] = |(blocked & more & ~usable);
+      slot_avail[r] = |usable;
+      slot_lane[r] = usable[1] && (!usable[0] || lane_turn_q[r]);
+      slot_head[r] = head[slot_lane[r]];
       slot_urgent[r] = queue_urgent_i[r];
+      head_fits[r] = fits[slot_lane[r]];
+      head_covers[r] = enough[slot_lane[r]];
+      head_covers_visit[r] = enough_visit[slot_lane[r]];
     end
     slot_data[Request] = request_pending_i;
     if (pop_valid_q && pop_ring_q == RingW'(RequestRing)) begin
@@ -198,8 +241,16 @@ module hfh_sched #(
       slot_avail[Request] = request_pending_i;
       slot_head[Request]  = request_bytes_i;
     end
-    slot_lane[Request]   = 1'b0;
+    slot_lane[Request] = 1'b0;
     slot_urgent[Request] = request_pending_i;
+    head_fits[Request] = credit_covers(credit_q[Request], slot_head[Request]);
+    head_covers[Request] = reaches((DeficitW + 2)'(deficit_q[Request]), slot_head[Request]);
+    head_covers_visit[Request] = reaches(
+      (DeficitW + 2)'(deficit_q[Request]) + $signed(
+          (DeficitW + 2)'(quantum_q[Request])
+      ),
+      slot_head[Request]
+    );
 
     for (int unsigned s = 0; s < NumSlots; s++) begin
       logic [BytesW-1:0] payload;
@@ -213,7 +264,7 @@ module hfh_sched #(
     for (int unsigned s = 0; s < NumSlots; s++) begin
       charge[s] = $signed({{(CreditW - BytesW - 1) {1'b0}}, slot_head[s], 1'b0}) - CreditW'(8);
       slot_live[s] = ring_active_i[s] && ring_cfg_i[s].enable;
-      slot_fits[s] = slot_avail[s] && credit_q[s] >= charge[s] && slot_live[s];
+      slot_fits[s] = slot_avail[s] && head_fits[s] && slot_live[s];
       slot_ok[s] = slot_fits[s] && ring_room_i[s];
     end
   end
@@ -250,8 +301,8 @@ module hfh_sched #(
       deficit_take[s] = clamp_deficit(deficit_sum - head_wide);
       deficit_visit[s] = clamp_deficit(deficit_sum + quantum_wide);
       deficit_spend[s] = clamp_deficit(deficit_sum + quantum_wide - head_wide);
-      covers[s] = deficit_sum >= head_wide;
-      covers_visit[s] = deficit_sum + quantum_wide >= head_wide && ring_room_i[s];
+      covers[s] = head_covers[s];
+      covers_visit[s] = head_covers_visit[s] && ring_room_i[s];
     end
   end
 
@@ -262,9 +313,11 @@ module hfh_sched #(
       min_open[s]    = slot_ok[s] && min_bucket_q[s] > 0;
       dwrr_open[s]   = slot_fits[s] && s != Request && quantum_q[s] != '0;
     end
-    urgent_pick = pick_after(urgent_open, urgent_pointer_q);
-    min_pick = pick_after(min_open, min_pointer_q);
-    visit_pick = pick_after(dwrr_open, dwrr_pointer_q);
+    urgent_hot = pick_after(urgent_open, urgent_pointer_q);
+    min_hot = pick_after(min_open, min_pointer_q);
+    visit_hot = pick_after(dwrr_open, dwrr_pointer_q);
+    turn_hot = NumSlots'(1) << dwrr_pointer_q;
+    visit_pick = slot_index(visit_hot);
 
     turn_go = dwrr_open[dwrr_pointer_q] && covers[dwrr_pointer_q] && ring_room_i[dwrr_pointer_q];
 
@@ -281,28 +334,44 @@ module hfh_sched #(
     choose = 1'b0;
     visit = 1'b0;
     choice_class = CLASS_NONE;
-    choice_slot = visit_pick;
+    chosen_hot = '0;
+    visited_hot = '0;
     if (!hold_i && flits_left_q == '0) begin
       if (urgent_open != '0) begin
         choose       = 1'b1;
         choice_class = CLASS_URGENT;
-        choice_slot  = urgent_pick;
+        chosen_hot   = urgent_hot;
       end else if (min_open != '0) begin
         choose       = 1'b1;
         choice_class = CLASS_MIN;
-        choice_slot  = min_pick;
+        chosen_hot   = min_hot;
       end else if (turn_go) begin
         choose       = 1'b1;
         choice_class = CLASS_DWRR;
-        choice_slot  = dwrr_pointer_q;
+        chosen_hot   = turn_hot;
       end else if (!turn_wait && dwrr_open != '0) begin
         // a visit adds the quantum, and the record goes at once when the sum covers it and the
         // ring has staging room
         visit        = 1'b1;
-        choose       = covers_visit[visit_pick];
+        choose       = (visit_hot & covers_visit) != '0;
         choice_class = CLASS_DWRR;
-        choice_slot  = visit_pick;
+        chosen_hot   = visit_hot & covers_visit;
+        visited_hot  = visit_hot;
       end
+    end
+    choice_slot = slot_index(chosen_hot);
+  end
+
+  // fields of the chosen slot, selected by the one-hot choice to keep an index decode off the
+  // queue status paths
+  always_comb begin
+    choice_head  = '0;
+    choice_flits = '0;
+    choice_lane  = 1'b0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      choice_head  = choice_head | (slot_head[s] & {BytesW{chosen_hot[s]}});
+      choice_flits = choice_flits | (slot_flits[s] & {FlitsW{chosen_hot[s]}});
+      choice_lane  = choice_lane | (slot_lane[s] && chosen_hot[s]);
     end
   end
 
@@ -324,7 +393,7 @@ module hfh_sched #(
     end else begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
         logic chosen;
-        chosen = choose && choice_slot == SlotAddrW'(s);
+        chosen = chosen_hot[s];
 
         quantum_q[s] <= QuantumW'(ring_cfg_i[s].weight) * QuantumW'(quantum_i);
         min_cap_q[s] <= (ring_cfg_i[s].min_rate >= 16'd4096) ? MinCap : $signed(
@@ -346,7 +415,7 @@ module hfh_sched #(
         // an empty ring loses its deficit, and guaranteed service does not spend it
         if (!slot_data[s] || s == Request) begin
           deficit_q[s] <= '0;
-        end else if (visit && choice_slot == SlotAddrW'(s)) begin
+        end else if (visited_hot[s]) begin
           deficit_q[s] <= chosen ? deficit_spend[s] : deficit_visit[s];
         end else if (chosen && choice_class != CLASS_MIN) begin
           deficit_q[s] <= deficit_take[s];
@@ -354,7 +423,7 @@ module hfh_sched #(
       end
 
       for (int unsigned r = 0; r < NumRings; r++) begin
-        if (choose && choice_slot == SlotAddrW'(r)) begin
+        if (chosen_hot[r]) begin
           lane_turn_q[r] <= !slot_lane[r];
         end
       end
@@ -385,11 +454,11 @@ module hfh_sched #(
       if (choose) begin
         pop_ring_q   <= (choice_slot == SlotAddrW'(Request)) ? RingW'(RequestRing) :
             RingW'(32'(choice_slot));
-        pop_lane_q <= slot_lane[choice_slot];
-        flits_left_q <= slot_flits[choice_slot];
+        pop_lane_q <= choice_lane;
+        flits_left_q <= choice_flits;
         hold_slot_q <= choice_slot;
         pop_sop_o <= 1'b1;
-        pop_bytes_o <= slot_head[choice_slot];
+        pop_bytes_o <= choice_head;
       end else if (continue_pop) begin
         flits_left_q <= flits_left_q - FlitsW'(1);
         pop_sop_o    <= 1'b0;

@@ -284,6 +284,7 @@ void hfh_ref_fanout_reset(int rings, int channels, int queue_flits);
 void hfh_ref_fanout_subscribe(int channel, int ring_mask, long long urgent_low,
                               long long urgent_high);
 void hfh_ref_fanout_enable(int ring, int enable);
+void hfh_ref_fanout_channel_disable(int channel);
 void hfh_ref_fanout_ring_size(int ring, int size_log2);
 int hfh_ref_fanout_item(int lane);
 int hfh_ref_fanout_need(int ring);

@@ -410,6 +410,15 @@ void hfh_ref_fanout_subscribe(int channel, int ring_mask, long long urgent_low,
   fan.ring_mask[channel] = (uint32_t)ring_mask & 0xffffu;
 }
 
+/* a channel disable ends its open packets and returns what they had not used */
+void hfh_ref_fanout_channel_disable(int channel) {
+  for (int r = 0; r < DATA_RINGS; r++) {
+    release_reservation(&fan.state[channel][r], r);
+    fan.state[channel][r].packet_open = 0;
+    fan.state[channel][r].packet_dropping = 0;
+  }
+}
+
 /* enabling restarts every expectation, disabling flushes the queues */
 void hfh_ref_fanout_enable(int ring, int enable) {
   if (enable && !fan.enabled[ring])

@@ -26,6 +26,7 @@ module hfh_tb_delivery #(
   hfh_flit_t request_flit;
   logic request_ready;
   hfh_subscription_t subscription[Channels];
+  hfh_channel_cfg_t channel_cfg[Channels];
   hfh_ring_cfg_t ring_cfg[Rings];
   logic [15:0] quantum;
   logic [15:0] urgent_rate;
@@ -61,6 +62,7 @@ module hfh_tb_delivery #(
       .request_flit_i     (request_flit),
       .request_ready_o    (request_ready),
       .subscription_i     (subscription),
+      .channel_cfg_i      (channel_cfg),
       .ring_cfg_i         (ring_cfg),
       .quantum_i          (quantum),
       .urgent_rate_i      (urgent_rate),
@@ -527,6 +529,8 @@ module hfh_tb_delivery #(
     end
     for (int c = 0; c < Channels; c++) begin
       subscription[c] = '0;
+      channel_cfg[c] = '0;
+      channel_cfg[c].enable = 1'b1;
       position[c] = 64'(1_000_000 * c);
       epoch_of[c] = 8'(c + 1);
     end

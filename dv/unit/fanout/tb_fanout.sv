@@ -86,6 +86,7 @@ module tb_fanout;
   hfh_flit_t lane_flit[Lanes];
   hfh_subscription_t subscription[Channels];
   logic ring_enable[Rings];
+  logic channel_enable[Channels];
   logic [4:0] ring_size_log2[Rings];
   logic pop_valid;
   logic [RingW-1:0] pop_ring;
@@ -109,6 +110,7 @@ module tb_fanout;
       .lane_valid_i      (lane_valid),
       .lane_flit_i       (lane_flit),
       .subscription_i    (subscription),
+      .channel_enable_i  (channel_enable),
       .ring_enable_i     (ring_enable),
       .ring_size_log2_i  (ring_size_log2),
       .pop_valid_i       (pop_valid),
@@ -841,7 +843,10 @@ module tb_fanout;
       lane_valid[lane] = 0;
       lane_flit[lane]  = '0;
     end
-    for (int c = 0; c < Channels; c++) pending[c].delete();
+    for (int c = 0; c < Channels; c++) begin
+      pending[c].delete();
+      channel_enable[c] = 1;
+    end
     popping = 0;
     expected.delete();
     size_releases.delete();
@@ -943,7 +948,7 @@ module tb_fanout;
     while (schedule[0].size() > 0) @(negedge clk);
     expect_status(1, 0);
 
-    // read both queues out, then go on with random subscriptions
+    // read both queues out
     pop_percent[0] = 100;
     pop_percent[1] = 100;
     while (hfh_ref_fanout_items(
@@ -952,6 +957,48 @@ module tb_fanout;
         1, 0
     ) > 0 || popping || expected.size() > 0)
       @(negedge clk);
+    repeat (Stable + 2) @(negedge clk);
+
+    // a channel disabled in mid-packet returns the packet's unused reservation, so the queue
+    // then takes 127 one-flit messages of another channel beside the packet's first message
+    // and fills exactly
+    pop_percent[1] = 0;
+    position = channel_position[6];
+    head = directed_message(6, position, 24, 0, 1, 0);
+    head.item.packet_flits = 8'd40;
+    schedule_item(0, head, 0);
+    channel_position[6] = position + 1;
+    while (schedule[0].size() > 0) @(negedge clk);
+    repeat (Stable + 2) @(negedge clk);
+    if (hfh_ref_fanout_reserved(1, 0) != 39) fail("the packet did not reserve its bound");
+    channel_enable[6] = 0;
+    hfh_ref_fanout_channel_disable(6);
+    repeat (Stable + 2) @(negedge clk);
+    begin
+      automatic longint drops = hfh_ref_fanout_drops(1, 0);
+      position = channel_position[2];
+      for (int i = 0; i < QueueFlits - 1; i++)
+      schedule_item(0, directed_message(2, position + 64'(i), 24, 0, 1, 1), 0);
+      channel_position[2] = position + 64'(QueueFlits - 1);
+      while (schedule[0].size() > 0) @(negedge clk);
+      expect_status(1, 0);
+      if (hfh_ref_fanout_drops(1, 0) != drops || hfh_ref_fanout_flits(1, 0) != QueueFlits)
+        fail($sformatf(
+             "the model holds %0d flits after %0d drops, %0d reserved, once the channel is disabled",
+             hfh_ref_fanout_flits(
+                 1, 0
+             ),
+             hfh_ref_fanout_drops(
+                 1, 0
+             ) - drops,
+             hfh_ref_fanout_reserved(
+                 1, 0
+             )
+             ));
+    end
+    channel_enable[6] = 1;
+    pop_percent[1] = 100;
+    while (hfh_ref_fanout_items(1, 0) > 0 || popping || expected.size() > 0) @(negedge clk);
     repeat (Stable + 2) @(negedge clk);
     random_subscriptions();
   endtask

@@ -16,6 +16,7 @@ module tb_fanout_smoke;
   logic                          lane_valid      [          2];
   hfh_flit_t                     lane_flit       [          2];
   hfh_subscription_t             subscription    [NumChannels];
+  logic                          channel_enable  [NumChannels];
   logic                          ring_enable     [   NumRings];
   logic              [      4:0] ring_size_log2  [   NumRings];
   logic              [     63:0] time_value;
@@ -39,6 +40,7 @@ module tb_fanout_smoke;
       .lane_valid_i      (lane_valid),
       .lane_flit_i       (lane_flit),
       .subscription_i    (subscription),
+      .channel_enable_i  (channel_enable),
       .ring_enable_i     (ring_enable),
       .ring_size_log2_i  (ring_size_log2),
       .pop_valid_i       (pop_valid),
@@ -154,6 +156,17 @@ module tb_fanout_smoke;
       alloc[ring][0] = 0;
       alloc[ring][1] = 0;
       for (int channel = 0; channel < NumChannels; channel++) contig[channel][ring].known = 1'b0;
+    endfunction
+
+    // a channel disable returns what its open packets have not used
+    function void disable_channel(input int channel, input int lane);
+      for (int ring = 0; ring < NumRings; ring++) begin
+        if (contig[channel][ring].known && contig[channel][ring].state == MODEL_PACKET
+            && enabled[ring]) begin
+          alloc[ring][lane] -= contig[channel][ring].reserved - contig[channel][ring].consumed;
+          contig[channel][ring].reserved = contig[channel][ring].consumed;
+        end
+      end
     endfunction
 
     function model_entry_t pop(input int ring, input int lane);
@@ -771,6 +784,16 @@ module tb_fanout_smoke;
     repeat (4) @(posedge clk);
   endtask
 
+  // the lane is idle, so the release lands before the next item
+  task automatic disable_channel(input int channel, input int cycles);
+    @(negedge clk);
+    channel_enable[channel] = 1'b0;
+    model.disable_channel(channel, channel < LaneChannels ? 0 : 1);
+    repeat (cycles) @(negedge clk);
+    channel_enable[channel] = 1'b1;
+    repeat (2) @(negedge clk);
+  endtask
+
   task automatic expect_gap(input int index, input logic [63:0] first, input logic [63:0] last,
                             input bit urgent);
     hfh_flit_t flit;
@@ -821,7 +844,10 @@ module tb_fanout_smoke;
       lane_valid[lane] = 1'b0;
       lane_flit[lane]  = '0;
     end
-    for (int channel = 0; channel < NumChannels; channel++) subscription[channel] = '0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      subscription[channel]   = '0;
+      channel_enable[channel] = 1'b1;
+    end
     time_value = 64'd1_000_000;
     for (int ring = 0; ring < NumRings; ring++) begin
       ring_enable[ring] = 1'b1;
@@ -906,6 +932,40 @@ module tb_fanout_smoke;
     expect_gap(0, 500, 500, 1'b0);
     drain_all();
     $display("packet mode whole-packet drop: pass");
+
+    // a channel disable returns the unused reservation of its open packet, and the rest of the
+    // packet is then charged message by message
+    send_packet(6, 502, 0, 1, 3, 100);
+    settle();
+    disable_channel(6, 6);
+    send_messages(0, 5, 31, 20, 320, 8'd3);
+    settle();
+    check_status();
+    if (seen_drops[2][0] != 5) fail("the reservation of packet 502 outlived its channel disable");
+    send_packet(6, 502, 1, 2, 3, 100);
+    settle();
+    check_status();
+    if (seen_drops[2][0] != 5) fail("the rest of packet 502 was not taken after the release");
+    popped_log.delete();
+    drain(2, 0, model.queue[2][0].size());
+    settle();
+    begin
+      int packet_flits = 0;
+      foreach (popped_log[index]) begin
+        if (popped_log[index].item.channel == 6) begin
+          if (popped_log[index].item.position != 502
+              || popped_log[index].item.index != IndexW'(packet_flits)) begin
+            fail("ring 2 took a message of channel 6 out of packet 502 or out of order");
+          end
+          packet_flits++;
+        end
+      end
+      if (packet_flits != 3) begin
+        fail($sformatf("ring 2 took %0d of the 3 messages of packet 502", packet_flits));
+      end
+    end
+    drain_all();
+    $display("channel disable releases a packet reservation: pass");
 
     // ring disable flushes the queues and forgets the expected positions
     send_messages(0, 3, 113, 3, 40, 8'd1);
@@ -992,6 +1052,7 @@ module tb_fanout_smoke;
     for (int round = 0; round < RandomRounds; round++) begin
       if (round % 8 == 0) random_subscriptions();
       if (round % 10 == 5) disable_ring($urandom_range(NumRings - 1), $urandom_range(1, 3));
+      if (round % 10 == 7) disable_channel($urandom_range(NumChannels - 1), $urandom_range(1, 8));
       lane_idle_percent = $urandom_range(50);
       pop_idle_percent  = $urandom_range(50);
       if (round == RandomRounds / 2) begin

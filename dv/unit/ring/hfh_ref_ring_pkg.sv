@@ -96,6 +96,7 @@ package hfh_ref_ring_pkg;
     input int ring,
     input int enable
   );
+  import "DPI-C" function void hfh_ref_fanout_channel_disable(input int channel);
   import "DPI-C" function int hfh_ref_fanout_item(input int lane);
   import "DPI-C" function int hfh_ref_fanout_need(input int ring);
   import "DPI-C" function int hfh_ref_fanout_commit(

@@ -462,9 +462,11 @@ module tb_ring;
     end
     hold_run = 0;
 
-    // further flits of the record in progress, unless its queue was flushed
+    // further flits of the record in progress, unless its ring has stopped or its queue was
+    // flushed, because hfh_sched ends the record as soon as ring_active_o falls
     if (record_flits_left > 0) begin
-      if (record_slot < DataRings && queue[record_slot][record_lane].size() == 0)
+      if (record_slot < DataRings &&
+          (!ring_active[record_slot] || queue[record_slot][record_lane].size() == 0))
         record_flits_left = 0;
       else begin
         pop_valid <= 1;
@@ -833,10 +835,16 @@ module tb_ring;
         event_rule.push_back(bound_rule[ring][i]);
       end
 
-      // the timer starts at the first record after the previous publish started
+      // the timer starts at the first record after the previous publish started, and
+      // hfh_ring_publish sees a record two cycles after its pulse, so a record pulsed just before
+      // the publish began can be that first record too
       if (timer != 0)
-        for (int pick = 0; pick < 2; pick++) begin
-          int start = first_record_after(ring, pick == 0 ? due_early[ring] : due_late[ring]);
+        for (int pick = 0; pick < 3; pick++) begin
+          int start = first_record_after(
+              ring,
+              pick == 0 ? due_early[ring] : pick == 1 ? due_late[ring] :
+              due_early[ring] - PositionSlack
+          );
           if (start == Never) continue;
           for (int shift = -PositionSlack; shift <= PositionSlack; shift += PositionSlack) begin
             int expiry = timer_expiry(start + shift, timer);
