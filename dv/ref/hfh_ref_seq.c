@@ -120,6 +120,7 @@ typedef struct {
   int drain_possible;
   seq_session current;
   seq_session previous;
+  int carried[2];
 
   /* session hold */
   int hold;
@@ -127,6 +128,7 @@ typedef struct {
   int hold_line;
   long long hold_deadline;
   seq_list pending_msgs;
+  int pending_closed[2];
 
   /* line health */
   int up[2];
@@ -648,6 +650,18 @@ static int same_session(const seq_session *s, const seq_msg *m) {
   return s->valid && s->low == m->session_low && s->high == m->session_high;
 }
 
+/* a line that has not carried the current session may still send an older one */
+static int line_behind(const seq_channel *c, int line) {
+  if (c->arbitration != HFH_REF_SEQ_AB) return 0;
+  if (line != HFH_REF_SEQ_LINE_A && line != HFH_REF_SEQ_LINE_B) return 0;
+  return c->up[line ^ 1] && !c->carried[line];
+}
+
+static void carried_only(seq_channel *c, int line) {
+  c->carried[0] = line == HFH_REF_SEQ_LINE_A;
+  c->carried[1] = line == HFH_REF_SEQ_LINE_B;
+}
+
 static void session_set(seq_session *s, const seq_msg *m) {
   s->valid = 1;
   s->low = m->session_low;
@@ -671,6 +685,8 @@ static void session_change(seq_channel *c) {
   c->current = c->pending;
   c->pending.valid = 0;
   c->hold = 0;
+  c->carried[0] = c->pending_closed[0];
+  c->carried[1] = c->pending_closed[1];
   c->epoch = (c->epoch + 1) & 0xff;
   c->expected = profile_of(c)->first_sequence & mask_of(c);
   c->expected_index = 0;
@@ -686,6 +702,7 @@ static void session_change(seq_channel *c) {
 static void synchronize(seq_channel *c, const seq_msg *first) {
   c->synced = 1;
   session_set(&c->current, first);
+  carried_only(c, first->line);
   c->previous.valid = 0;
   c->epoch = (c->epoch + 1) & 0xff;
   c->expected = first->position & mask_of(c);
@@ -703,10 +720,13 @@ static void session_packet(seq_channel *c, seq_list *msgs, int line) {
                    (line == HFH_REF_SEQ_LINE_B && !c->up[0]);
   if (c->hold) {
     for (int k = 0; k < msgs->n; k++) list_push(&c->pending_msgs, &msgs->v[k]);
+    if (line == HFH_REF_SEQ_LINE_A || line == HFH_REF_SEQ_LINE_B) c->pending_closed[line] = 1;
     if (line != c->hold_line) session_change(c);
     return;
   }
   session_set(&c->pending, &msgs->v[0]);
+  c->pending_closed[0] = line == HFH_REF_SEQ_LINE_A;
+  c->pending_closed[1] = line == HFH_REF_SEQ_LINE_B;
   list_clear(&c->pending_msgs);
   for (int k = 0; k < msgs->n; k++) list_push(&c->pending_msgs, &msgs->v[k]);
   if (c->arbitration != HFH_REF_SEQ_AB || other_down || c->gap_window == 0) {
@@ -732,10 +752,14 @@ static void run_close(seq_channel *c, seq_run *run) {
     synchronize(c, &msgs->v[0]);
     for (int k = 0; k < msgs->n; k++) judge_any_closed(c, &msgs->v[k]);
   } else if (same_session(&c->current, &msgs->v[0])) {
+    if (run->line == HFH_REF_SEQ_LINE_A || run->line == HFH_REF_SEQ_LINE_B)
+      c->carried[run->line] = 1;
     for (int k = 0; k < msgs->n; k++) judge_any_closed(c, &msgs->v[k]);
   } else if (same_session(&c->previous, &msgs->v[0])) {
     for (int k = 0; k < msgs->n; k++) count_stale(c, &msgs->v[k]);
   } else if (c->hold && !same_session(&c->pending, &msgs->v[0])) {
+    for (int k = 0; k < msgs->n; k++) count_stale(c, &msgs->v[k]);
+  } else if (!c->hold && line_behind(c, run->line)) {
     for (int k = 0; k < msgs->n; k++) count_stale(c, &msgs->v[k]);
   } else {
     session_packet(c, msgs, run->line);
@@ -773,12 +797,28 @@ static void provisional(seq_channel *c, seq_run *run, seq_msg *m) {
   list_push(&run->msgs, m);
 }
 
+/* the next message of the packet after the last one held in the port's provisional run */
+static int continues_run(const seq_channel *c, const seq_run *run, const seq_msg *m) {
+  const seq_msg *before;
+  if (run->msgs.n == 0 || m->line == HFH_REF_SEQ_LINE_R) return 0;
+  before = &run->msgs.v[run->msgs.n - 1];
+  if (before->kind != HFH_REF_SEQ_MESSAGE) return 0;
+  if (packet_mode(c)) return m->position == before->position && m->index == before->index + 1;
+  return m->position == ((before->position + 1) & mask_of(c));
+}
+
 /* a message of the current session as it arrives */
 static void judge_live(seq_channel *c, seq_run *run, seq_msg *m) {
   uint64_t position = m->position & mask_of(c);
   int index = key_index(c, m);
   if (m->line != HFH_REF_SEQ_LINE_R && !below_expected(c, position, index) &&
       !at_expected(c, position, index) && !below_high(c, position) && gap_of(c, position) < 0) {
+    provisional(c, run, m);
+    return;
+  }
+
+  /* a run stays provisional when the other line moved H past it or opened a gap over it */
+  if (continues_run(c, run, m) && rel(c, position) != 0 && !below_expected(c, position, index)) {
     provisional(c, run, m);
     return;
   }
@@ -802,6 +842,8 @@ static void channel_clear(seq_channel *c) {
   c->previous.valid = 0;
   c->pending.valid = 0;
   c->hold = 0;
+  c->carried[0] = 0;
+  c->carried[1] = 0;
   ties_clear(c);
   list_clear(&c->pending_msgs);
 }
@@ -950,6 +992,8 @@ void hfh_ref_seq_message(int channel, int port, int line, int kind, long long po
   } else if (same_session(&c->current, &m)) {
     if (kind == HFH_REF_SEQ_HEARTBEAT) judge_heartbeat(c, &m);
     else judge_live(c, run, &m);
+    if ((last || kind == HFH_REF_SEQ_HEARTBEAT) && line <= HFH_REF_SEQ_LINE_B)
+      c->carried[line] = 1;
   } else if (same_session(&c->previous, &m)) {
     count_stale(c, &m);
   } else if (c->hold && !same_session(&c->pending, &m)) {

@@ -13,8 +13,10 @@
 #define TOP_MAX_RECORD (24 + TOP_MAX_MESSAGE + 8)
 #define TOP_MAX_GAPS 4
 #define TOP_NEAR_TIE 2
-#define TOP_HELD_DEPTH 4096
+#define TOP_HELD_DEPTH TOP_CELLS
 #define TOP_DROP_REASONS 12
+#define TOP_CELLS 16384
+#define TOP_CELL_BYTES 64
 
 enum {
   KIND_MESSAGE = 0x1,
@@ -90,6 +92,8 @@ struct top_channel_cfg {
   int arbitration;
   int recovery;
   int gap_window;
+  int reserve_cells;
+  int cap_cells;
   uint32_t ring_mask;
   uint8_t urgent_kinds[TOP_RINGS];
 };
@@ -144,6 +148,7 @@ struct top_copy {
   uint64_t position;
   int frame;
   int message;
+  int cells;
 };
 
 struct top_gap {
@@ -157,6 +162,7 @@ struct top_gap {
 struct top_pending {
   int frame;
   int message;
+  int cells;
 };
 
 struct top_channel {
@@ -173,6 +179,10 @@ struct top_channel {
   struct top_pending *pending;
   int pending_count;
   int pending_capacity;
+  /* reorder buffer use and the settings in force */
+  int cells;
+  int reserve;
+  int cap;
   /* statistics */
   long messages;
   long dup[2];
@@ -197,6 +207,7 @@ struct top_record {
   int frame;
   int message;
   int seq_item;
+  int crossed;
   struct top_record *alternate;
   long long aw_cycle;
   uint64_t aw_time;
@@ -399,12 +410,79 @@ int hfh_top_group_insert(int port, unsigned int address, int udp_port, int chann
   return status;
 }
 
+/*
+ * the buffer quota of the top-level rule: a hold is granted within the channel's reservation, and
+ * above it only while the growth of the committed count fits the total and the use stays within
+ * reserve plus cap
+ */
+static int shadow_cells_of(int length) {
+  int cells = (length + TOP_CELL_BYTES - 1) / TOP_CELL_BYTES;
+  return cells < 1 ? 1 : cells;
+}
+
+static long shadow_committed(void) {
+  long total = 0;
+  for (int k = 0; k < TOP_CHANNELS; k++) {
+    struct top_channel *o = &top.state[k];
+    total += o->cells > o->reserve ? o->cells : o->reserve;
+  }
+  return total;
+}
+
+/* a raise applies at the commit, a lowering once the use has fallen to it */
+static void shadow_settle(int channel, int at_commit) {
+  struct top_channel *c = &top.state[channel];
+  struct top_channel_cfg *cfg = &top.cfg[channel];
+  if (at_commit && cfg->reserve_cells > c->reserve) c->reserve = cfg->reserve_cells;
+  if (at_commit && cfg->cap_cells > c->cap) c->cap = cfg->cap_cells;
+  if (c->reserve > cfg->reserve_cells) {
+    int next = c->cells < c->reserve ? c->cells : c->reserve;
+    c->reserve = next > cfg->reserve_cells ? next : cfg->reserve_cells;
+  }
+  if (c->cap > cfg->cap_cells) {
+    int above = c->cells > c->reserve ? c->cells - c->reserve : 0;
+    int next = above < c->cap ? above : c->cap;
+    c->cap = next > cfg->cap_cells ? next : cfg->cap_cells;
+  }
+}
+
+static int shadow_take(int channel, int length) {
+  struct top_channel *c = &top.state[channel];
+  int cells = shadow_cells_of(length);
+  int floor = c->cells > c->reserve ? c->cells : c->reserve;
+  int wanted = c->cells + cells;
+  int growth = (wanted > c->reserve ? wanted : c->reserve) - floor;
+  if (wanted > c->reserve && (wanted > c->reserve + c->cap || shadow_committed() + growth > TOP_CELLS))
+    return 0;
+  c->cells = wanted;
+  return cells;
+}
+
+static void shadow_give(int channel, int *cells) {
+  top.state[channel].cells -= *cells;
+  *cells = 0;
+  shadow_settle(channel, 0);
+}
+
+/* a disabled channel's held messages are discarded and their cells freed */
+static void shadow_flush(int channel) {
+  struct top_channel *c = &top.state[channel];
+  if (!c->held) return;
+  for (int i = 0; i < TOP_HELD_DEPTH; i++) c->held[i].valid = 0;
+  c->pending_count = 0;
+  c->cells = 0;
+}
+
 void hfh_top_channel(int channel, int enable, int profile, int arbitration, int recovery,
                      int gap_window, int line_timeout, int reserve_cells, int cap_cells) {
   struct top_channel_cfg *cfg = &top.cfg[channel];
   hfh_ref_seq_commit(channel, enable, profile, arbitration, recovery, gap_window, line_timeout,
                      reserve_cells, cap_cells);
   if (enable && !cfg->enable) channel_clear(channel);
+  if (!enable && cfg->enable) shadow_flush(channel);
+  cfg->reserve_cells = reserve_cells;
+  cfg->cap_cells = cap_cells;
+  shadow_settle(channel, 1);
   cfg->enable = enable;
   cfg->profile = profile;
   cfg->arbitration = arbitration;
@@ -848,12 +926,13 @@ static struct top_copy *held_at(struct top_channel *c, uint64_t s) {
 
 static void advance(int channel, long long cycle);
 
-static void deliver_now(int channel, int frame, int message, long long cycle) {
+static void deliver_now(int channel, int frame, int message, long long cycle, int cells) {
   struct top_channel *c = &top.state[channel];
   struct top_message *m = message_of(frame, message);
   uint64_t mask = pos_mask_of(channel);
   int g = in_gap(c, channel, m->position);
   release(channel, KIND_MESSAGE, frame, message, m->position, 0, 0);
+  if (cells) shadow_give(channel, &cells);
   if (g >= 0) {
     /* the fill at E shrinks the head gap */
     if (c->gap[g].first == c->gap[g].last) {
@@ -878,6 +957,7 @@ static void advance(int channel, long long cycle) {
     if (h->valid && h->position == c->expected) {
       h->valid = 0;
       release(channel, KIND_MESSAGE, h->frame, h->message, h->position, 0, 0);
+      shadow_give(channel, &h->cells);
       c->expected = (c->expected + 1) & mask;
       c->heartbeat_done = 0;
       continue;
@@ -908,8 +988,12 @@ static void open_gap(int channel, uint64_t first, uint64_t last, long long cycle
   c->gaps_opened++;
 }
 
-/* judges a message of the current session, provisional ones at their packet close */
-static void judge(int channel, int frame, int message, long long cycle, int at_close) {
+/*
+ * judges a message of the current session, provisional ones at their packet close with the cells
+ * they took on arrival; a message the quota refuses is dropped, so its position stays in its gap or
+ * above H
+ */
+static void judge(int channel, int frame, int message, long long cycle, int at_close, int cells) {
   struct top_channel *c = &top.state[channel];
   struct top_message *m = message_of(frame, message);
   int line = top.frame[frame].line & 1;
@@ -933,19 +1017,26 @@ static void judge(int channel, int frame, int message, long long cycle, int at_c
 
   if (below(channel, s, c->expected) || (below(channel, s, c->high) && g < 0)) {
     c->dup[line]++;
+    if (cells) shadow_give(channel, &cells);
     return;
   }
   if (s == c->expected) {
-    deliver_now(channel, frame, message, cycle);
+    deliver_now(channel, frame, message, cycle, cells);
     return;
   }
   if (g >= 0) {
     struct top_copy *h = held_at(c, s);
+    if (!cells) cells = shadow_take(channel, m->length);
+    if (!cells) {
+      c->refused++;
+      return;
+    }
     if (h->valid) top_fail("two copies held at one position");
     h->valid = 1;
     h->position = s;
     h->frame = frame;
     h->message = message;
+    h->cells = cells;
     if (c->gap[g].first == s && c->gap[g].last == s) {
       for (int k = g; k + 1 < c->gaps; k++) c->gap[k] = c->gap[k + 1];
       c->gaps--;
@@ -956,6 +1047,7 @@ static void judge(int channel, int frame, int message, long long cycle, int at_c
     } else {
       if (c->gaps == TOP_MAX_GAPS) {
         h->valid = 0;
+        shadow_give(channel, &h->cells);
         c->refused++;
         return;
       }
@@ -972,6 +1064,7 @@ static void judge(int channel, int frame, int message, long long cycle, int at_c
     struct top_copy *h = held_at(c, s);
     if (below(channel, c->high, s)) {
       if (c->gaps == TOP_MAX_GAPS) {
+        if (cells) shadow_give(channel, &cells);
         c->refused++;
         return;
       }
@@ -982,15 +1075,24 @@ static void judge(int channel, int frame, int message, long long cycle, int at_c
     h->position = s;
     h->frame = frame;
     h->message = message;
+    h->cells = cells;
     c->high = (s + 1) & mask;
   }
   return;
 
 provisional:
+  if (m->kind != KIND_HEARTBEAT) {
+    cells = shadow_take(channel, m->length);
+    if (!cells) {
+      c->refused++;
+      return;
+    }
+  }
   c->pending = (struct top_pending *)top_grow(c->pending, &c->pending_capacity, c->pending_count,
                                               sizeof(*c->pending));
   c->pending[c->pending_count].frame = frame;
   c->pending[c->pending_count].message = message;
+  c->pending[c->pending_count].cells = cells;
   c->pending_count++;
 }
 
@@ -1015,7 +1117,7 @@ static void close_packet(int channel, int frame, long long cycle) {
       c->pending[kept++] = pending;
       continue;
     }
-    judge(channel, pending.frame, pending.message, cycle, 1);
+    judge(channel, pending.frame, pending.message, cycle, 1, pending.cells);
   }
   c->pending_count = kept;
   advance(channel, cycle);
@@ -1147,7 +1249,7 @@ static void process(long long now) {
     if (c->synced && memcmp(c->session, f->session, (size_t)p->session_bytes) != 0)
       top_fail("a session change is not modelled by the top-level rule");
     current_event = i;
-    judge(channel, e->frame, e->message, e->cycle, 0);
+    judge(channel, e->frame, e->message, e->cycle, 0, 0);
     if (m->last) close_packet(channel, e->frame, e->cycle);
     current_event = -1;
   }
@@ -1157,7 +1259,9 @@ static void process(long long now) {
 
 /*
  * the top-level rule against the sequencing model: the same kinds and positions per ring and
- * channel, heartbeats aside because their delivery can depend on drain timing
+ * channel, heartbeats aside because their delivery can depend on drain timing. The shadow holds
+ * only what was judged since the last check, while the model's list keeps every record the host
+ * has not read, so records already compared are marked and passed over.
  */
 static int cross_check(int ring, int channel) {
   struct top_list *mine = &top.shadow[ring][channel];
@@ -1168,7 +1272,9 @@ static int cross_check(int ring, int channel) {
     struct top_record *a = mine->entry[i];
     struct top_record *b = NULL;
     if (a->kind == KIND_HEARTBEAT) continue;
-    while (k < theirs->count && theirs->entry[k]->kind == KIND_HEARTBEAT) k++;
+    while (k < theirs->count &&
+           (theirs->entry[k]->kind == KIND_HEARTBEAT || theirs->entry[k]->crossed))
+      k++;
     if (k < theirs->count) b = theirs->entry[k++];
     if (!b || b->kind != a->kind || b->position != a->position ||
         b->position_last != a->position_last) {
@@ -1179,6 +1285,7 @@ static int cross_check(int ring, int channel) {
       errors++;
       break;
     }
+    b->crossed = 1;
   }
   list_clear(mine);
   return errors;
@@ -1470,6 +1577,8 @@ long long hfh_top_rule_stat(int channel, int which) {
       return c->gaps_opened;
     case STAT_LOST:
       return c->lost;
+    case STAT_REFUSED:
+      return c->refused;
     default:
       return 0;
   }

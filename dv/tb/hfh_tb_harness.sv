@@ -600,6 +600,40 @@ module hfh_tb_harness;
     end
   endtask
 
+  // counters that narrow a mismatch, shown before the records are compared
+  task automatic show_counts(input int channels, input int ports);
+    for (int c = 0; c < channels; c++) begin
+      logic [31:0] refused;
+      logic [31:0] gaps;
+      logic [31:0] lost;
+      reg_read(channel_base(c) + ChannelRefused, refused);
+      reg_read(channel_base(c) + ChannelGaps, gaps);
+      reg_read(channel_base(c) + ChannelLost, lost);
+      if (refused != 0 || gaps != 0 || lost != 0)
+        $display("channel %0d: REFUSED %0d GAPS %0d LOST %0d", c, refused, gaps, lost);
+    end
+    for (int p = 0; p < ports; p++)
+      for (int reason = 0; reason < 12; reason++) begin
+        logic [31:0] value;
+        reg_read(port_base(p) + 'h40 + 4 * reason, value);
+        if (value != 0) $display("port %0d drop counter %0d reads %0d", p, reason, value);
+      end
+  endtask
+
+  // ring counters beside what the host read
+  task automatic show_ring(input int ring);
+    logic [31:0] records;
+    logic [31:0] drops;
+    logic [31:0] write_pointer;
+    reg_read(ring_base(ring) + RingRecords, records);
+    reg_read(ring_base(ring) + RingDrops, drops);
+    reg_read(ring_base(ring) + RingWritePointer, write_pointer);
+    $display(
+        "ring %0d at cycle %0d: RECORDS %0d DROPS %0d WRITE_POINTER %0d, host read %0d records up to %0d, %0d delivery GAP records, %0d matched",
+        ring, cycle, records, drops, write_pointer, host.records_read[ring],
+        host.read_pointer[ring], hfh_top_delivery_gaps(ring), hfh_top_records_matched(ring));
+  endtask
+
   // ring counters against what the host read, once the ring is quiet
   task automatic check_ring(input int ring);
     logic [31:0] records;

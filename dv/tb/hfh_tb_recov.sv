@@ -1,6 +1,7 @@
 module hfh_tb_recov;
   import hfh_pkg::*;
   import hfh_tb_pkg::*;
+  import hfh_tb_ref_pkg::*;
   import hfh_tb_recov_pkg::*;
 
   // register map of the recovery counters
@@ -43,6 +44,16 @@ module hfh_tb_recov;
     h.host.tap = monitor;
     h.recovery_source = server;
     active = 1;
+  endtask
+
+  // reset and power on, the ports and the recovery stream each take one frame to discard
+  task automatic bring_up(input bit hold_answers = 0);
+    hfh_top_reset();
+    h.power_on();
+    h.flush_ports();
+    start();
+    server.flush(h.cycle);
+    server.hold = hold_answers;
   endtask
 
   // ring 16 set up like a data ring, outside the reference model, which holds data rings only
@@ -181,6 +192,27 @@ module hfh_tb_recov;
     h.reg_read(base + h.ChannelLineDown, counts.line_down);
   endtask
 
+  // counters, state and requests of a channel that stopped
+  task automatic show_channel(input int channel);
+    recovery_counts_t totals;
+    channel_counts_t counts;
+    logic [31:0] state;
+    logic [31:0] cells;
+    recovery_counts(totals);
+    channel_counts(channel, counts);
+    h.reg_read(h.channel_base(channel) + h.ChannelState, state);
+    h.reg_read(h.channel_base(channel) + h.ChannelCellsUsed, cells);
+    $display(
+        "REQUESTS %0d TIMEOUTS %0d RESPONSES %0d, dropped for FORMAT %0d CONTEXT %0d GENERATION %0d SESSION %0d CREDIT %0d",
+        totals.requests, totals.timeouts, totals.responses, totals.format, totals.context_id,
+        totals.generation, totals.session, totals.credit);
+    $display(
+        "channel %0d STATE %h CELLS_USED %0d MESSAGES %0d DUP_R %0d GAPS %0d RECOVERED %0d LOST %0d REFUSED %0d",
+        channel, state, cells, counts.messages, counts.dup_r, counts.gaps, counts.recovered,
+        counts.lost, counts.refused);
+    server.show_requests(channel);
+  endtask
+
   // waits until the ring has taken the channel up to position, or fails at the cycle limit
   task automatic wait_position(input int ring, input int channel, input longint position,
                                input longint limit, input string what);
@@ -192,6 +224,7 @@ module hfh_tb_recov;
             monitor.time_mismatches,
             monitor.first_time_mismatch
         );
+      if (h.cycle > stop) show_channel(channel);
       if (h.cycle > stop)
         fail($sformatf(
              "%s: ring %0d channel %0d reached %0d of %0d within %0d cycles (%0d requests read, %0d response frames sent)",

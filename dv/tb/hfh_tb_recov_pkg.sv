@@ -305,6 +305,7 @@ package hfh_tb_recov_pkg;
     longint snapshot_of[MaxChannels];
     longint messages_sent[MaxChannels];
     int last_answer[$];
+    string fate[int];
 
     function new(input hfh_tb_feed feed_model);
       feed = feed_model;
@@ -392,19 +393,43 @@ package hfh_tb_recov_pkg;
 
     function automatic void answer_random(input int index, input longint cycle);
       longint due = cycle + longint'($urandom_range(delay_max, delay_min));
+      longint again;
       if ($urandom_range(99) < drop_percent) begin
         dropped++;
+        fate[index] = "dropped";
         return;
       end
       if ($urandom_range(99) < late_percent) begin
         due += late_cycles;
         late++;
       end
+      fate[index] = $sformatf("due at %0d", due);
       answer(index, due, extend_below, extend_above);
       if ($urandom_range(99) < duplicate_percent) begin
-        answer(index, due + longint'($urandom_range(2000)), extend_below, extend_above);
+        again = due + longint'($urandom_range(2000));
+        answer(index, again, extend_below, extend_above);
         duplicated++;
+        fate[index] = $sformatf("due at %0d and again at %0d", due, again);
       end
+    endfunction
+
+    function automatic void show_requests(input int channel);
+      foreach (requests[i])
+      if (requests[i].channel == channel)
+        $display(
+            "request %0d read at %0d: [%0d, %0d] kind %0d context %0d generation %0d credit %0d, %s",
+            i,
+            requests[i].read_cycle,
+            requests[i].first,
+            requests[i].last,
+            requests[i].kind,
+            requests[i].context_id,
+            requests[i].generation,
+            requests[i].credit,
+            fate.exists(
+                i
+            ) ? fate[i] : "answered by the test"
+        );
     endfunction
 
     // queues the frames that answer a request; below and above widen a retransmission

@@ -4,6 +4,7 @@ dv/tb/hfh_tb_pkg.sv
 dv/tb/hfh_tb_recov_pkg.sv
 dv/tb/hfh_tb_harness.sv
 dv/tb/hfh_tb_recov.sv
+dv/tb/hfh_tb_recov_lines.sv
 dv/top/tb_top.sv
 dv/ref/hfh_ref_top.c
 dv/ref/hfh_ref_seq.c

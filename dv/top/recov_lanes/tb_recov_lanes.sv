@@ -17,6 +17,23 @@ module tb_recov_lanes;
 
   hfh_tb_recov r ();
 
+  // quiet-lane requests read between the first and the last request of the busy lane
+  function automatic int quiet_requests_during_busy();
+    longint first_busy = -1;
+    longint last_busy = -1;
+    int count = 0;
+    foreach (r.server.requests[i])
+    if (r.server.requests[i].channel == BusyChannel) begin
+      if (first_busy < 0) first_busy = r.server.requests[i].read_cycle;
+      last_busy = r.server.requests[i].read_cycle;
+    end
+    foreach (r.server.requests[i])
+    if (r.server.requests[i].channel == QuietChannel &&
+        r.server.requests[i].read_cycle > first_busy && r.server.requests[i].read_cycle < last_busy)
+      count++;
+    return count;
+  endfunction
+
   initial
     if (h.selected("recov_lanes")) begin
       automatic int seed;
@@ -27,11 +44,7 @@ module tb_recov_lanes;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       void'($urandom(seed));
       h.watchdog_limit = 3_000_000;
-      hfh_top_reset();
-      h.power_on();
-      h.flush_ports();
-      r.start();
-      r.server.flush(h.cycle);
+      r.bring_up();
       r.server.delay_min = 100;
       r.server.delay_max = 400;
 
@@ -81,10 +94,21 @@ module tb_recov_lanes;
         fail("quiet lane: nothing recovered");
       r.expect_settled(QuietChannel, "quiet lane");
       r.expect_settled(BusyChannel, "busy lane");
+
+      // The busy gap is larger than one credit, so its lane asks again and again. The quiet
+      // lane must be served in between, because its response buffer is its own.
+      if (r.server.channel_requests[BusyChannel] < 2)
+        fail($sformatf(
+             "busy lane: %0d requests for a gap of %0d messages, expected several",
+             r.server.channel_requests[BusyChannel],
+             LostLast - LostFirst + 1
+             ));
+      if (lost_quiet > 0 && quiet_requests_during_busy() == 0)
+        fail("quiet lane: no request was read while the busy lane was recovering");
       $display(
-          "recov_lanes: %0d busy-lane requests, %0d quiet-lane requests, %0d packets lost on the quiet lane",
+          "recov_lanes: %0d busy-lane requests, %0d quiet-lane requests (%0d of them while the busy lane recovered), %0d packets lost on the quiet lane",
           r.server.channel_requests[BusyChannel], r.server.channel_requests[QuietChannel],
-          lost_quiet);
+          quiet_requests_during_busy(), lost_quiet);
       r.finish();
     end
 

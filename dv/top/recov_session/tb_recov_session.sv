@@ -27,12 +27,7 @@ module tb_recov_session;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       void'($urandom(seed));
       h.watchdog_limit = 2_000_000;
-      hfh_top_reset();
-      h.power_on();
-      h.flush_ports();
-      r.start();
-      r.server.flush(h.cycle);
-      r.server.hold = 1;
+      r.bring_up(1);
 
       h.set_profile_mold(FeedProfile);
       h.set_ring(Ring, 16, 0, 1, 0, 0);

@@ -87,12 +87,7 @@ module tb_top_isolation;
       if (!$value$plusargs("packets=%d", packets)) packets = 300;
       void'($urandom(seed));
       h.watchdog_limit = 6_000_000;
-      hfh_top_reset();
-      h.power_on();
-      h.flush_ports();
-      r.start();
-      r.server.hold = 1;
-      r.server.flush(h.cycle);
+      r.bring_up(1);
 
       // baseline without either fault
       set_up(0);

@@ -35,11 +35,7 @@ module tb_top_recovery;
       if (!$value$plusargs("channels=%d", channels)) channels = 32;
       void'($urandom(seed));
       h.watchdog_limit = 4_000_000 + 40 * target;
-      hfh_top_reset();
-      h.power_on();
-      h.flush_ports();
-      r.start();
-      r.server.flush(h.cycle);
+      r.bring_up();
 
       // every channel in REQUEST mode, one in four on line A alone
       h.set_profile_mold(FeedProfile);

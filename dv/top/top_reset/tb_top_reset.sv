@@ -100,7 +100,11 @@ module tb_top_reset;
       // reset in mid-traffic: what the host read before it is checked, the rest is cut
       configure();
       traffic(120);
-      h.wait_cycles(6000);
+      h.wait_cycles(3000);
+      while (h.host.outstanding_bursts == 0) @(posedge h.clk);
+      if (h.mac[Port].idle()) fail("the port was idle when the block was reset");
+      $display("block reset at cycle %0d with %0d frames queued and %0d bursts outstanding",
+               h.cycle, h.mac[Port].queue.size(), h.host.outstanding_bursts);
       h.check_records(0);
       h.block_reset(5);
       h.wait_macs();
