@@ -25,9 +25,14 @@ export VERILOG_DEFINES = -DHFH_MACROS $(patsubst +define+%,-D%,$(filter +define+
 export SDC_FILE = $(HFH_ROOT)/syn/constraints.sdc
 
 # synthesis
+# syn/synth.tcl keeps every module above SYNTH_MINIMUM_KEEP_SIZE gate equivalents as its own
+# netlist module and maps cells with syn/abc.script. OpenROAD links the netlist flat, so a timing
+# path through a kept boundary is timed like any other.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
+export SYNTH_SCRIPT = $(HFH_ROOT)/syn/synth.tcl
+export SYNTH_MINIMUM_KEEP_SIZE ?= 10000
 
 # corners
 export CORNER = WC

@@ -21,6 +21,15 @@ proc ps {value} {
   return [format "%.0f" $value]
 }
 
+# instance of the top that holds a cell or pin, whichever separator the netlist kept
+proc unit_of {name} {
+  set name [string map {\\ ""} $name]
+  if {[regexp {^([^./]+)[./]} $name -> unit]} {
+    return $unit
+  }
+  return "(top)"
+}
+
 # cells and area
 set block [ord::get_db_block]
 set dbu [[[$block getDb] getTech] getDbUnitsPerMicron]
@@ -32,15 +41,16 @@ array set macro_count {}
 array set tile_macro {}
 array set rows {}
 array set columns {}
+array set unit_cells {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set cell_area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
   set area [expr {$area + $cell_area}]
+  set name [string map {\\ ""} [$inst getName]]
   if {[$master isBlock]} {
     incr macros
     set macro_area [expr {$macro_area + $cell_area}]
     incr macro_count([$master getName])
-    set name [string map {\\ ""} [$inst getName]]
     if {[regexp {^(.*)\.gen_tiles\.gen_row\[(\d+)\]\.gen_column\[(\d+)\]\.} $name -> wrapper row column]} {
       set tile_macro($wrapper) [$master getName]
       if {![info exists rows($wrapper)] || $row >= $rows($wrapper)} {
@@ -52,6 +62,7 @@ foreach inst [$block getInsts] {
     }
   } else {
     incr cells
+    incr unit_cells([unit_of $name])
   }
 }
 set macro_types {}
@@ -90,12 +101,20 @@ set failing_count 0
 set failing_rows {}
 set tns 0.0
 array set class_count {reg2reg 0 in2reg 0 reg2out 0 in2out 0}
+array set unit_failing {}
+array set unit_wns {}
 foreach path_end [find_timing_paths -path_delay max -corner WC -group_path_count 1000000 \
   -endpoint_path_count 1 -slack_max -0.001 -sort_by_slack] {
   incr failing_count
-  set tns [expr {$tns + [get_property $path_end slack]}]
-  incr class_count([path_class [get_full_name [get_property $path_end startpoint]] \
-    [get_full_name [get_property $path_end endpoint]]])
+  set slack [get_property $path_end slack]
+  set tns [expr {$tns + $slack}]
+  set endpoint [get_full_name [get_property $path_end endpoint]]
+  incr class_count([path_class [get_full_name [get_property $path_end startpoint]] $endpoint])
+  set unit [unit_of [regsub {/[^/]*$} $endpoint {}]]
+  incr unit_failing($unit)
+  if {![info exists unit_wns($unit)] || $slack < $unit_wns($unit)} {
+    set unit_wns($unit) $slack
+  }
   if {$failing_count <= $failing_limit} {
     lappend failing_rows [path_row $path_end]
   }
@@ -185,6 +204,20 @@ foreach {group slack} $group_slack {
   puts $out "wns_${group}_ps $slack"
 }
 puts $out "hold_wns_ps $hold_slack"
+close $out
+
+# cells and failing endpoints by instance of the top
+set out [open $report_dir/units.txt w]
+puts $out [format "%-28s %9s %9s %10s" instance cells failing "wns ps"]
+foreach unit [lsort -dictionary -unique [concat [array names unit_cells] \
+  [array names unit_failing]]] {
+  set count [expr {[info exists unit_cells($unit)] ? $unit_cells($unit) : 0}]
+  if {[info exists unit_failing($unit)]} {
+    puts $out [format "%-28s %9d %9d %10s" $unit $count $unit_failing($unit) [ps $unit_wns($unit)]]
+  } else {
+    puts $out [format "%-28s %9d %9d %10s" $unit $count 0 met]
+  }
+}
 close $out
 
 # macro tiling of every wrapper

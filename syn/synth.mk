@@ -6,6 +6,11 @@ SYNTH_CORES ?= 4
 SYNTH_WRAPPERS := hfh_ram_1r1w hfh_ram_sp hfh_reset_sync
 synth_tops = sed -n '/^Top level design units:/,/^$$/s/^ \+//p' $(1) | grep -vxF $(SYNTH_WRAPPERS:%=-e %)
 
+# fields syn/report.tcl must write into summary.txt
+SYNTH_SUMMARY_NUMBERS := cells macros area_um2 macro_area_um2 setup_wns_ps setup_tns_ps \
+  failing_endpoints worst_depth hold_wns_ps
+SYNTH_SUMMARY_NAMES := worst_startpoint worst_endpoint
+
 synth_flow = $(MAKE) --no-print-directory -C $(SYNTH_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1) HFH_FILELIST=$(SYNTH_FILELIST) \
   NUM_CORES=$(SYNTH_CORES)
@@ -22,14 +27,15 @@ synth:
 	  rm -f $(SYNTH_DIR)/$$unit/summary.txt; \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$$unit || failed=1; \
 	done; \
-	{ printf '%-14s %-9s %9s %5s %12s %10s  %s\n' unit status cells macros 'area um2' 'wns ps' 'worst path'; \
+	{ printf '%-14s %-9s %9s %5s %12s %10s %8s  %s\n' unit status cells macros 'area um2' 'wns ps' \
+	    'hold ps' 'worst path'; \
 	  for unit in $$units; do \
 	    summary=$(SYNTH_DIR)/$$unit/summary.txt; \
 	    if [ -f $$summary ]; then \
 	      field() { sed -n "s/^$$1 //p" $$summary; }; \
-	      printf '%-14s %-9s %9s %5s %12s %10s  %s -> %s\n' $$unit "$$(field status)" \
+	      printf '%-14s %-9s %9s %5s %12s %10s %8s  %s -> %s\n' $$unit "$$(field status)" \
 	        "$$(field cells)" "$$(field macros)" "$$(field area_um2)" "$$(field setup_wns_ps)" \
-	        "$$(field worst_startpoint)" "$$(field worst_endpoint)"; \
+	        "$$(field hold_wns_ps)" "$$(field worst_startpoint)" "$$(field worst_endpoint)"; \
 	    else \
 	      printf '%-14s %-9s\n' $$unit failed; \
 	    fi; \
@@ -49,6 +55,17 @@ synth-unit:
 	  HFH_REPORT_DIR=$(abspath $(SYNTH_DIR)/$(UNIT)) > $(SYNTH_DIR)/$(UNIT)/sta.log 2>&1 || { \
 	  tail -n 20 $(SYNTH_DIR)/$(UNIT)/sta.log; \
 	  echo "synth $(UNIT): timing failed to run, see $(SYNTH_DIR)/$(UNIT)/sta.log" >&2; exit 1; }
+	@summary=$(SYNTH_DIR)/$(UNIT)/summary.txt; missing=; \
+	if [ ! -f $$summary ]; then \
+	  echo "synth $(UNIT): no summary.txt written, see $(SYNTH_DIR)/$(UNIT)/sta.log" >&2; exit 1; fi; \
+	once() { [ "$$(grep -c "^$$1 " $$summary)" = 1 ] && grep -Eq "^$$1 $$2\$$" $$summary; }; \
+	once status '(met|violated)' || missing="$$missing status"; \
+	for key in $(SYNTH_SUMMARY_NUMBERS); do once $$key '-?[0-9]+' || missing="$$missing $$key"; done; \
+	for key in $(SYNTH_SUMMARY_NAMES); do once $$key '[^ ]+' || missing="$$missing $$key"; done; \
+	if [ -n "$$missing" ]; then \
+	  mv $$summary $(SYNTH_DIR)/$(UNIT)/summary.incomplete.txt; \
+	  echo "synth $(UNIT): summary.txt lacks a single valid line for$$missing, see $(SYNTH_DIR)/$(UNIT)/sta.log" >&2; \
+	  exit 1; fi
 	@cat $(SYNTH_DIR)/$(UNIT)/summary.txt
 	@status=$$(sed -n 's/^status //p' $(SYNTH_DIR)/$(UNIT)/summary.txt); \
 	if [ "$$status" != met ]; then \
