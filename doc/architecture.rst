@@ -276,14 +276,17 @@ next piece of a packet close, and the report of a lost head gap), then the ports
 events, line-down events, hfh_recov commands and recovery items. It starts an event only when the
 item queue, the command queue and the follow-up queue have room for everything that the events
 already in the pipeline may still push, so nothing behind the pipeline overflows or stalls it.
+Events in the read and classify stages count at the most they may push, one item and three
+commands each, and only the stage after classification counts its actual pushes, so the choice
+waits neither for the classification nor for the quota answer.
 
 After a port's descriptor that ends a packet of several messages, the one-message first packet of
 an unsynchronized channel or a one-message packet of a new session id, the port takes no further
 descriptor until the classify stage has seen that descriptor and run the packet's close, so a port's
 next packet never meets the run of the previous one. Meanwhile the other port takes no descriptor of
 the same channel either, so the close is judged before every later message of its channel, as if
-the whole run were judged in the event of the closing descriptor. A port that waits for a session
-change holds back neither the other port nor its older heads.
+the whole run were judged in the event of the closing descriptor. This holds for runs of a new
+session id as well, which close into the pending bank without waiting for the change.
 
 Beats of a port follow its verdicts in order. A delivered message's beats go to the lane output, a
 held message's beats go to hfh_gap, and a dropped message's beats are discarded. Flits of drains
@@ -342,10 +345,16 @@ line that is set once the line has carried the current session, the line health 
 the settings loaded at the last commit event. The open gaps are kept sorted by position in the four
 entries of the state, each with the number of its slot, so the head gap is the first entry and
 starts at E whenever E is below H. Position comparisons take offsets from E modulo the sequence
-width. The line health and the loaded settings sit in flops beside the RAM. During a session hold
-the state also holds the pending session's id, the line that started the hold and the ports whose
-packet of the new id waits. The gap slots of the current session are 0 to 3. The second bank (slots
-4 to 7) for the pending session's own E, H and gaps is not built, see `Session change`_.
+width. The line health and the loaded settings sit in flops beside the RAM.
+
+A bank bit names the bank of hfh_gap that is current for the channel. The gaps of the current
+session use gap slots 0 to 3 of that bank, and the commands name a slot with the bank in bit 2.
+During a session hold the state also holds the pending session's id, the line that started the hold
+and the pending bank: the pending session's E, H, index and four gaps, a flag that is set once its
+drain list holds an item, and one bit per line that has closed a run of the pending id. The pending
+bank's gaps use the same slot numbers in the other bank of hfh_gap. A gap taken over from the pending
+bank at the change is dormant until its window starts. A disable clears the state but keeps the bank
+bit, because the flush of hfh_gap leaves its bank as it is.
 
 Line health is tracked in every arbitration mode, and A_ONLY and B_ONLY drop the other line's
 messages uncounted. The first descriptor of every packet writes its line's arrival tick into a
@@ -441,7 +450,10 @@ at or above H                            appended to the tail run, after opening
 The pipeline sends one GAP_COMMIT command per piece, in position order, through a command queue of
 16 entries in hfh_seq, whose room is checked before each event starts and whose overflow an
 assertion checks. Duplicates that a close finds are counted for the run's line one per cycle on the
-port's stat_o entry, and the port takes no descriptor until the count is out. An aborted
+port's stat_o entry, in the cycles in which the arbiter drops no counted head of that port. The
+arbiter keeps a queue of six such counts per port and stops taking the port's descriptors and
+follow-up closes only while two counts wait, so a close of a long run does not hold its port back
+while its duplicates are counted. An aborted
 descriptor discards the port's provisional run with its effects (GAP_DISCARD), and a packet cut
 before its first descriptor leaves nothing to undo. Opening [H, p) right above a tail gap that ends
 at H - 1 extends that gap instead of taking a slot, unless the tail gap is lost, and an opening that
@@ -553,37 +565,47 @@ most its own messages. The change then proceeds by these rules.
 A message with the previous id is stale, so the lagging line can never start another change. A
 message at the very end of a session that both lines lost is not reported, because nothing names it.
 
-The RTL builds the change without the second bank. The packet that starts the hold stays
-provisional in its port's run, the port takes no descriptor until the change is done, and it does
-not hold back the other port's older heads meanwhile. The channel state keeps the pending id, the
-line that started the hold and the ports whose packet of the new id waits. A waiting packet of the
-other line ends the hold. At the end of the hold every open gap is marked lost, and the lost-gap
-reports of `Gaps and windows`_ close the old session one gap and one drain at a time. When no gap is
-left and no drain runs, one event makes the change (steps 5 and 6, with GAP_TIMER_STOP of the
-session timer), and the waiting runs are then judged in the new session one port after the other.
-Because the second bank is not built, a long hold can back up the waiting port's frames in
-hfh_frame.
+A run of the new id closes in close events like any run, one piece per event, but each piece is
+judged against the pending bank. The close of the first run starts the hold, with the pending E and
+H at first_sequence, and starts the session timer, or in the cases of step 1 marks every open gap of
+the old session lost at once. A piece at the pending E is committed to the pending bank's drain list,
+and a piece in a pending gap or above the pending H is placed in a run of the pending bank, with the
+same actions as in `Packet close`_. A gap opened in the pending bank counts in GAPS, but it starts no
+window and posts nothing to hfh_recov. Commands and holds of the pending bank carry the epoch of the
+new session. A close of a run of the new id from the other line ends the hold in the same event.
+No port waits for the change, and a close is judged before later messages of its channel as usual.
 
-A heartbeat of a new id is a packet of its own. It waits in its port's run as a packet of the new id
-does, starts or ends the hold in the same way, and is judged in the new session after the change,
-so it can deliver a HEARTBEAT at first_sequence or open a gap below its position. The arbiter holds
-its port after it as after a packet end.
+At the end of the hold every open gap of the old session is marked lost, and the lost-gap reports of
+`Gaps and windows`_ close the old session one gap and one drain at a time, while runs of the new id
+keep closing into the pending bank. When no gap is left and no drain runs, one follow-up event makes
+the change. It sends GAP_TIMER_STOP of the session timer and GAP_BANK_SWAP with first_sequence and
+the new epoch, posts RECOV_CANCEL and emits the SESSION item. The pending bank's E, H, index and
+gaps become the channel's own, the bank bit flips, and the draining flag is set when the pending
+drain list holds an item, so that the list's DRAINED report clears it as in `Drain`_. Follow-up
+events then start the windows of the dormant gaps one per event, with GAP_TIMER_START, or mark the
+gap requested or lost at once where the window is skipped (`Gaps and windows`_).
+
+A heartbeat of a new id is a packet of its own. It closes as a run of the new id does, starts or ends
+the hold in the same way, and is judged against the pending bank, where a heartbeat above the
+pending H opens a gap below its position. A heartbeat at the pending E is dropped, because the lane
+can place only messages on a drain list, so no HEARTBEAT record is delivered for it. The arbiter
+holds its port after it as after a packet end.
 
 A line that has not carried the current session is behind (interface specification, Session
 change). The state keeps one bit per line. A line's bit is set when a message of the current id
 that ends its packet is judged, when a run of the current id closes, and when a heartbeat of that
-id is judged. At synchronization only the synchronizing line's bit is set, and at a change only the
-bit of the line that started the hold, until a waiting run of the other line closes in the new
-session. In AB mode while the other line is up, a packet or heartbeat of a new id from a line whose
-bit is clear is stale and starts no change, and a packet of the pending id during a hold is never
-stale for this reason. Stale heartbeats are not counted, because STALE counts messages.
+id is judged. At synchronization only the synchronizing line's bit is set, and at a change the bits
+of the lines that closed a run of the new id during the hold. In AB mode while the other line is up,
+a packet or heartbeat of a new id from a line whose bit is clear is stale and starts no change, and
+a packet of the pending id during a hold is never stale for this reason. Stale heartbeats are not counted, because STALE counts messages.
 
 Commands to hfh_gap
 ~~~~~~~~~~~~~~~~~~~
 
 A hold names its target on its first flit, and a GAP_COMMIT names it for the messages first to last
-of the port's run. The slots of the current bank are 0 to 3, and slot and slot_next of a drain name
-the bank.
+of the port's run. slot and slot_next carry the bank in bit 2 and the gap slot below it. Commands
+and holds of the current session name the bank of the channel's bank bit, and those of the pending
+bank name the other bank.
 
 =================  ==========================================================================================
 Placement          Effect in hfh_gap
@@ -599,13 +621,14 @@ PLACE_FREE         freed (GAP_COMMIT only)
 
 GAP_DRAIN gives the position of the first item of the run it appends. GAP_DISCARD with all set frees
 every chain of the channel and stops its timers, and without it, with place PLACE_PROVISIONAL, frees
-the port's provisional run. GAP_TIMER_START and GAP_TIMER_STOP name a gap slot or the session timer
-(4), and GAP_BANK_SWAP is not sent. A lost gap's report stops its slot's timer, which may already
-have expired. One event sends at most three commands, its hold first.
+the port's provisional run. GAP_TIMER_START and GAP_TIMER_STOP name a gap slot (0 to 3, without
+the bank) or the session timer (4). A lost gap's report stops its slot's timer, which may already
+have expired, and an expiry is never applied to a dormant gap. GAP_BANK_SWAP names the bank that
+becomes current and is sent once per session change, after the current drain list has run empty.
+One event sends at most three commands, its hold first.
 
 GAP_DISCARD without all and with another place than PLACE_PROVISIONAL frees the run behind slot, which
-the end of a snapshot uses. The session change is built in the reduced form given at the end of
-`Session change`_.
+the end of a snapshot uses.
 
 Snapshots in the lane
 ~~~~~~~~~~~~~~~~~~~~~
@@ -729,12 +752,23 @@ GAP_BANK_SWAP    makes the other bank current and releases its drain list, with 
 
 hfh_gap sends at most one link write per cycle to hfh_buf. A placement can need two (a PLACE_JOIN
 commit links the run before the gap to the piece and the piece to the run after it), so link writes
-that cannot go out at once wait in a queue of three. A command is accepted only while at most one
-link write waits and adds at most two, and a held item adds at most one at its placement, which
-cannot fall in the cycle in which a command is applied. Two commands in consecutive cycles can leave
-three link writes waiting, which is the bound and the depth of the queue. While the queue holds a
-link, neither the drain engine nor the discard walker issues a read, because the link may be the one
-that they would follow.
+that cannot go out at once wait in a queue of three. The link writes of a held item always pass the
+queue and leave a cycle after its placement, because they name the cell that hfh_buf allocates in
+the placement cycle, and a path from cell_write_cell_i to link_write_o would cross both units. The
+link that a command sends at once is worked out from the command alone, apart from the placement
+logic that holds share, so that no such path exists in timing either, and an assertion checks that
+both give the same links. A command is accepted only while at most one link write waits and adds at
+most two, and a held item adds at most one at its placement, which cannot fall in the cycle in which
+a command is applied. Two commands in consecutive cycles can leave three link writes waiting, which
+is the bound and the depth of the queue. While the queue holds a link, neither the drain engine nor
+the discard walker issues a read, because the link may be the one that they would follow.
+
+hfh_seq sends GAP_BANK_SWAP for a channel only after its current list has drained out, and an
+assertion checks at the swap that the current list is empty and that the drain engine is not on
+the channel. The swap clears a report of the channel that has not yet left, because that report
+belongs to the closed session. Holds and commits may append to the pending bank's list at any time
+before the swap. Timers are not banked. The timer slot of gap slot s is s mod 4, because the windows
+of the pending bank's gaps start only at the swap, when no gap of the old bank is left.
 
 Drain engine
 ^^^^^^^^^^^^
@@ -761,9 +795,9 @@ packet sequencing. The next position is kept per channel, not per bank.
 When an item whose last cell was the tail of its list leaves on drain_flit_o, the list is still
 empty, and nothing else of the channel is queued or in flight, the channel's report is set. A report
 becomes one GAP_EVENT_DRAINED event with position set to the list's next position less one, index 0,
-and last_in_packet set in packet sequencing. An append to the list cancels a report that has not yet
-left, so there is at most one per channel. Reports and timer expiries take turns at the event
-output.
+and last_in_packet set in packet sequencing. An append to the current list cancels a report that
+has not yet left, so there is at most one per channel. An append to the pending bank's list leaves
+the report as it is. Reports and timer expiries take turns at the event output.
 
 Chains to free (PLACE_FREE pieces and discards) enter a queue of 16 jobs. The discard walker follows
 each job's chain from head to tail in the read cycles that the drain engine leaves free and frees
@@ -780,11 +814,26 @@ after its inputs. A channel is paused while a ring in its subscription_i mask ho
 channel is not taken by the engine, and a channel that becomes paused is left after its item in
 progress, so other channels keep draining.
 
-A pause has no limit of its own. It lasts as long as a subscribed ring stays backlogged and keeps
-writing records, because a drain must not fill a queue that live channels share. A ring that is
-stopped, out of host space or disabled releases its channels within 2,048 cycles. ring_backlog_i is
-high when either lane queue of the ring is over half full, so a backlog of the other lane's queue
-pauses this lane's drains as well.
+A ring that is stopped, out of host space or disabled releases its channels within 2,048 cycles.
+A ring that keeps writing records but stays backlogged would hold a drain for as long as its load
+lasts, so a held channel is given a drain turn once every 1,024 cycles (the pause turn). A free-
+running count marks every held channel whose current list holds cells at the end of each period,
+and a marked channel is taken by the engine like one that is not paused. The mark is cleared at the
+first cell the engine reads for the channel, and the engine then leaves it at the next item
+boundary, so each turn releases one or two items. A paused drain of L items therefore ends within
+L periods of 1,024 cycles, plus the round robin wait of each turn, and it adds at most two items
+per period to the backlogged ring. ring_backlog_i is high when either lane queue of the ring is over
+half full, so a backlog of the other lane's queue pauses this lane's drains as well.
+
+A channel that overloads its own ring would, while draining, hold every message that arrives at E
+behind its paused list until the quota refused them. Each channel therefore has a 10-bit credit,
+cleared while the channel is not held. A held item appended to the current list of a held channel
+adds its cells, and each cell the engine reads for the channel spends one. A channel with credit is
+not paused, so the list releases a cell for every cell that joins it and never grows during a
+pause, and the ring sees the channel's arrival rate as it would without the drain. The engine
+leaves when the credit runs out, after its item in progress, so it releases at least the credited
+cells. Runs and commit pieces appended by GAP_DRAIN and GAP_COMMIT bring no credit, because they
+are the backlog that the pause holds back.
 
 Gap windows
 ^^^^^^^^^^^
@@ -803,7 +852,8 @@ it, hfh_seq receives it after the restart. The event carries nothing that tells 
 apart, and this is an open point of hfh_seq and hfh_gap.
 
 The link path (link returned, compared with the list's tail, sent as the next read address) is the
-timing loop of the unit, as it is in hfh_buf.
+timing loop of the unit, as it is in hfh_buf. Its split between the two units is the timing budget
+of hfh_buf.
 
 =================  ===  =======================================  ===========================================================================================
 Port               Dir  Type                                     Description
@@ -866,8 +916,17 @@ chosen. The bank with the shortest write queue is taken first, from a start that
 write, and lane 1 avoids lane 0's new choice. A new choice of the bank that a lane without a choice
 takes in the same cycle is dropped. A lane without a choice takes the lowest bank with a free cell
 that no other lane has chosen. When the last free cell is another lane's choice and that lane does
-not write in the cycle, the lane takes it, lane 0 first. The quota keeps this case rare, because when
-the two lanes ask for the last free cell in one cycle, lane 0 is granted and lane 1 is refused.
+not write in the cycle, the lane takes it, lane 0 first.
+
+A cycle in which both lanes write needs two banks with a free head, and the quota's count of cells
+does not provide that, because near a full pool the free cells can all sit in one bank. The quota
+therefore also checks the bank supply S, the free cells outside the bank that holds the most free
+cells, less every cell granted and not yet written. Writes and frees never lower S, because a write
+takes one granted cell and at most one cell outside the fullest bank. A hold is granted only while
+it keeps S at 0 or above, unless the other lane has no cell to write, and so whenever both lanes
+have cells to write, S is at least 0 and the free cells outside the fullest bank cover at least the
+two cells of the cycle. A bank's head holds a free cell whenever the bank has one, which an
+assertion checks. A hold refused for supply is a quota refusal like any other.
 
 A bank's SRAM does one access per cycle and a read takes it first. A write to a bank that is read in
 the cycle or that has writes waiting joins the bank's write queue of four entries, which writes its
@@ -876,25 +935,48 @@ youngest copy first. Reads of a bank whose write queue is full are held off (cel
 which bounds the queue, and two reads of one bank in one cycle are resolved by cell_read_ready_o,
 with the lanes taking turns. A cell written in one cycle is read correctly from the next.
 
+A held-off read waits only while writes into its bank keep the write queue full. Each such write
+takes a free cell of the bank, and while the bank's reads are held off it gains free cells only
+from the reads granted before the wait began, at most two, because hfh_gap frees a cell when its
+data returns. A read therefore waits at most three cycles more than the bank had free cells when the
+wait began, and at most CFG.num_cells / CFG.num_banks + 3 cycles. Long waits need a bank that holds
+nearly all free cells, because a lane's choice made a cycle ahead prefers the shortest write queue.
+
 The quota unit keeps, per channel, the use u, the effective reserve r and cap k and the targets of
 the last QUOTA_COMMIT, and beside them in flops the reserve room max(r - u, 0), the cap room
 r + k - u and the share max(u, r). The committed count C is the sum of the shares and the free pool
-F is CFG.num_cells - C, both in flops. Events are applied one cycle after they occur, from pending
-registers, so the answer in the cycle of a request is a select of registered values by the channel
-and two compares.
+F is CFG.num_cells - C. Events are applied one cycle after they occur, from pending registers. The change
+of C that they make is registered on its own and added to the C and F registers in the following
+cycle, and the C and F in use are those registers corrected by the registered change, so the final
+adder is off the update path. The answer in the cycle of a request is a select of registered values
+by the channel and the compares of cap, reserve, pool and supply. The channel, op and cells fields
+of quota_i drive the select and the compares, and quota_valid_i, which hfh_seq decides late in its
+cycle, only gates the grant and chooses between the two pool compares and the two supply compares of
+lane 1 (with and without lane 0's cells). Lane 1's grant gates lane 0's idle case, which adds two
+gates behind quota_valid_i of lane 1. The settle scan likewise computes its visit from registered
+state, and a request for the visited channel in the same cycle only cancels the write and its share
+of the change of C.
 
-A hold of n cells is granted when n is at most the channel's cap room and either n is at most its
-reserve room or n + P + A is at most the reserve room plus F. P is the sum of the charges of the
-previous cycle. A granted hold is charged its cells above the reserve room, and a QUOTA_COMMIT is
-charged the amount by which its reserve target exceeds the current reserve. A is the number of cells
-asked by holds of lower lanes in the same cycle, counted whether or not they are granted, so lane 1
-does not wait for lane 0's answer. When the two lanes ask for the last free cells in one cycle, lane
-0 is granted and lane 1 is refused. Lane 1 is also refused when its cells above its reserve do not
-fit beside lane 0's whole request, even if lane 0 is refused. A lane that asks for the channel of its
-own hold granted in the previous cycle reads the rooms that hold left (reserve room less its cells,
-at least 0, and cap room less its cells) in place of the flops. A cell freed in a cycle counts from
-the second cycle after the free, and a commit applies to holds from the second cycle after the
-commit. A QUOTA_COMMIT is always granted.
+A hold of n cells passes the count check when n is at most the channel's cap room and either n is at
+most its reserve room or n + P + A is at most the reserve room plus F. P is the sum of the charges
+of the previous cycle. A granted hold is charged its cells above the reserve room, and a
+QUOTA_COMMIT is charged the amount by which its reserve target exceeds the current reserve. A is the
+number of cells asked by holds of lower lanes in the same cycle, counted whether or not they are
+granted, so lane 1 does not wait for lane 0's answer. When the two lanes ask for the last free cells
+in one cycle, lane 0 passes the count check and lane 1 fails it. Lane 1 is also refused when its cells above
+its reserve do not fit beside lane 0's whole request, even if lane 0 is refused. A lane that asks
+for the channel of its own hold granted in the previous cycle reads the rooms that hold left
+(reserve room less its cells, at least 0, and cap room less its cells) in place of the flops. A cell
+freed in a cycle counts from the second cycle after the free, and a commit applies to holds from the
+second cycle after the commit. A QUOTA_COMMIT is always granted.
+
+A hold is granted when it passes the count check and either n + G + A is at most S or the other
+lane is idle. S is registered, so the answer in cycle t sees the S of cycle t - 1, which counts the
+writes and frees of cycle t - 2 and earlier and every grant before cycle t - 1. G is the number of
+cells granted in cycle t - 1, and A is again lane 0's asked cells when lane 0 asks a hold. A lane is
+idle when every cell granted to it before cycle t has been written before cycle t. Lane 1 uses the
+idle case only when lane 0 asks no hold in the cycle, and lane 0 uses it only when lane 1 is not
+granted, so the two answers do not wait for each other in a loop.
 
 In the cycle after the events, a grant adds its cells to the use and each cell_free_i takes one
 away. A commit loads reserve_cells and cap_cells of the channel from channel_cfg_i, as they were in
@@ -906,14 +988,43 @@ reserve or cap is applied only by the settle scan, which visits one channel per 
 sets r to max(target, min(r, u)) and then k to max(cap target, min(k, max(u - r, 0))). The scan skips
 a channel that is asked for in that cycle or that has a pending event, so a lowering never meets a
 hold judged against the higher settings, and it takes effect at a visit once u has fallen to it. A
-granted hold always finds a free cell, because C never exceeds the total. A channel is served by one
-lane, so the two lanes never name one channel in a cycle.
+granted hold always has a free cell in the pool, because C never exceeds the total, and a free head
+in a bank that the other lane does not write, because of the supply check. A channel is served by
+one lane, so the two lanes never name one channel in a cycle.
 
 Concurrent assertions check the invariants: allocated plus free cells equal CFG.num_cells, no channel
 holds more than its reserve plus cap, C equals the sum it stands for and never exceeds the total,
 the views in flops match the counts, the charges of a cycle cover the growth of C in the next, and,
-against a simulation-only map of the allocated cells, no cell is handed out twice and every
-freed cell was allocated.
+against a simulation-only map of the allocated cells, no cell is handed out while it is allocated
+and every freed cell was allocated. Further assertions check that S is at least 0 whenever neither
+lane is idle and that a lane writes only cells granted to it.
+
+Timing budget
+^^^^^^^^^^^^^
+
+Three paths cross between hfh_buf and its neighbours within one cycle: the quota answer to hfh_seq,
+the cell allocation of a hfh_gap write and the link loop of a drain (link returned, next read
+address, read accepted). A fourth, the command handshake between hfh_seq and hfh_gap, is listed
+with them. Each is split at the ports by the times in the table, counted from the
+clock edge in the 3,125 ps period. The driving unit must have the signal stable by that time, and
+the receiving unit is timed with it as its input delay. Ports not listed are driven from registers
+and keep the default split of half the period.
+
+===================================================  ===========  ==========  ===========================================
+Signal                                               Driven by    Ready (ps)  Use after it
+===================================================  ===========  ==========  ===========================================
+quota_i (channel, op, cells)                         hfh_seq      400         the select and compares of the answer
+quota_valid_i                                        hfh_seq      2,000       gates the grant only
+quota_grant_o                                        hfh_buf      2,325       800 ps for hfh_seq, setup included
+cell_write_valid_o of hfh_gap                        hfh_gap      300         the allocation of hfh_buf
+cell_write_o, link_write_valid_o, link_write_o       hfh_gap      1,000       bank steering and link queues
+cell_write_cell_o                                    hfh_buf      800         hfh_gap's run, list and table updates
+cell_link_o                                          hfh_buf      800         the next read address in hfh_gap
+cell_read_valid_o, cell_read_cell_o of hfh_gap       hfh_gap      1,100       bank choice, SRAM address, cell_read_ready_o
+cell_read_ready_o                                    hfh_buf      1,500       the engine and walker state of hfh_gap
+hold_valid_i, gap_cmd_valid_i, gap_cmd_i of hfh_gap  hfh_seq      600         gap_cmd_ready_o of hfh_gap
+gap_cmd_ready_o                                      hfh_gap      1,000       the command queue of hfh_seq
+===================================================  ===========  ==========  ===========================================
 
 =================  ===  ====================================  ========================================================================
 Port               Dir  Type                                  Description
@@ -936,11 +1047,22 @@ Recovery
 --------
 
 hfh_recov holds CFG.num_contexts request contexts, a pending bit for each gap slot of every channel,
-and a response buffer for each lane. It is built from three modules. hfh_recov_rx takes the recovery
-stream and checks each response header, hfh_recov_route moves the output of frame 4 into the lane
-buffers, and hfh_recov_ctx keeps the contexts and writes request records and commands to the lanes.
-The contexts are updated by all three in the same cycle, and a free from hfh_seq wins over every
-other update of the same context.
+and a response buffer for each lane. hfh_recov_rx takes the recovery stream and checks each response
+header, hfh_recov_route moves the output of frame 4 into the lane buffers, and hfh_recov_ctx keeps
+the context table. The table is read in parallel by four modules inside hfh_recov_ctx, which return
+their picks to it.
+
+================  ===============================================================================
+Module            Work
+================  ===============================================================================
+hfh_recov_alloc   pending bits, channel settings loaded at RECOV_COMMIT, allocation of contexts
+hfh_recov_answer  range answer queues, judgment of answers, command register of each lane
+hfh_recov_issue   reserved units, pick of a context in ISSUE, request RAM and request records
+hfh_recov_timer   tick count, deadline flags, pick of a timed out context
+================  ===============================================================================
+
+All updates of a context are made in hfh_recov_ctx in one cycle, and a free from hfh_seq wins over
+every other update of the same context.
 
 Contexts
 ~~~~~~~~
@@ -964,8 +1086,10 @@ OUTSTANDING  the request is out, its deadline runs and its credit takes response
 LOST_WAIT    RECOV_LOST was sent, and the context waits for RECOV_CLOSED or a RECOV_RANGE
 ===========  ================================================================================
 
-RECOV_PENDING sets the pending bit of its (channel, slot), with the snapshot flag of the event, so
-a lane never waits for a free context. Allocation is a two-level pick over the 256 bits (64 at the
+Each event from hfh_seq is registered once as it enters hfh_recov_ctx and takes effect in the next
+cycle, so a free by RECOV_CLOSED or RECOV_CANCEL starts from flops. RECOV_PENDING sets the pending
+bit of its (channel, slot), with the snapshot flag of the event, so a lane never waits for a free
+context. Allocation is a two-level pick over the 256 bits (64 at the
 make pnr size) in groups of 16. A round robin pick among the groups that hold a pending bit is
 registered, and in the next cycle the lowest pending slot of that group takes the lowest free
 context, which starts in QUERY with the channel's retries and kind SNAPSHOT when the snapshot flag
@@ -1009,7 +1133,9 @@ context takes the next generation and its deadline, REQUESTS counts, and the con
 OUTSTANDING. A record is picked only while ring 16 is enabled and space_ok_o of ring 16 is high. A
 record on offer is withdrawn when ring 16 is disabled, because the ring takes nothing then, and the
 context queries again. While ring 16 is disabled every context in ISSUE returns to QUERY, so a
-pending gap is answered with RECOV_LOST at once.
+pending gap is answered with RECOV_LOST at once. A record on offer when its context is freed is not
+withdrawn, because the flit must stay until it is taken. Its handshake still moves the context to
+the next generation, so answers to it fail the generation check once the context is reused.
 
 Credit
 ~~~~~~
@@ -1022,8 +1148,11 @@ context in ISSUE is picked only when its lane can promise at least 88 units (2,0
 two descriptors of a snapshot). The request then reserves every unit its lane can promise, and its
 credit is 24 bytes per unit, less two units for a snapshot. A message of at least 24 bytes needs
 one descriptor and at most one beat per 24 bytes, so the frames of one request cannot fill more
-than it reserved. The reserved units of each lane are summed in two registered steps, so a request
-is picked at most every 5 cycles.
+than it reserved. The reserved units of each lane are summed in two registered steps, and the
+comparison with the 88-unit floor is registered once more. After each record the pick waits 4
+cycles, so the next pick sees the units the record reserved. The floor is checked again against the
+current units when the record is written, and a context that no longer meets it, or that was freed
+after the pick, goes back without a record.
 
 The reservation of a context is returned when its request ends (its LAST descriptor was taken, it
 timed out, or the context was freed), except while a frame of that context is still arriving on the
@@ -1049,10 +1178,12 @@ The session is checked by hfh_recov_route on each descriptor that frame 4 releas
 session stored for its context. A descriptor whose session differs is dropped with its beats, so
 every message of the frame is dropped. RESPONSE_SESSION or RESPONSES counts at the first descriptor
 of each packet. A descriptor is routed to the lane of its channel in one cycle, and its beats follow
-through a queue of 8 jobs. Both lanes have their own buffer, so the recovery stream never waits on a
-lane and one lane's backlog does not hold up the other's responses. Only messages below 24 bytes can
-fill a lane buffer beyond the credit. hfh_recov_route then holds frame 4 back until frame 4 ends the
-packet as OVERRUN, and the other lane waits meanwhile.
+through a queue of 8 jobs. The lane is read from channel_lane_i when the descriptor is taken from
+frame 4 and kept in a flop, so frame_desc_ready_o depends on flops only. Both lanes have their own
+buffer, so the recovery stream never waits on a lane and one lane's backlog does not hold up the
+other's responses. Only messages below 24 bytes can fill a lane buffer beyond the credit.
+hfh_recov_route then holds frame 4 back until frame 4 ends the packet as OVERRUN, and the other lane
+waits meanwhile.
 
 For a context of kind SNAPSHOT or SNAPSHOT_CONTINUE whose generation matches, messages become
 SNAP_MESSAGE. After a frame flagged SNAP_BEGIN was accepted, a SNAP_BEGIN descriptor at position q
@@ -1148,6 +1279,12 @@ cannot reserve it drops the whole packet. Later messages of the packet use the r
 unused part is returned at the packet's last message, at the channel's next item when that is not
 the next message of the same packet (a cut packet, a new packet, a session change), and when the
 ring leaves the channel's mask. Disabling a ring flushes its queues and with them every reservation.
+Each lane keeps a flop per channel that is set while the channel's row holds an unused reservation.
+A channel whose channel_enable_i is low and whose flop is set is swept: its row is read in a cycle
+without an item start, and in the next cycle the unused part of every open packet is returned and
+the reservation is cut to the flits used. A sweep takes a read and a write of the contiguity RAM
+and is forwarded like an item, so it can sit between any two items. A message of the packet that
+was already on its way is then charged on its own, as a message beyond the bound is.
 The contiguity entry holds the reservation and the flits used. Any one message of the packet can be
 as long as the bound, so a packet whose bound x 64 + 32 exceeds the ring's record limit is dropped
 whole at its first message, which in a 4 KiB ring leaves packets of at most 31 flits. A packet
@@ -1169,6 +1306,7 @@ Port                Dir  Type                                         Descriptio
 time_i              in   logic [63:0]                                 timestamp of GAP records made here
 lane_flit_i         in   hfh_flit_t [CFG.num_lanes]                   lane items (lane_valid_i), no ready
 subscription_i      in   hfh_subscription_t [CFG.num_channels]        ring mask and urgent kinds
+channel_enable_i    in   logic [CFG.num_channels]                     committed enable of each channel
 ring_enable_i       in   logic [CFG.num_rings]                        low flushes the ring's queues
 ring_size_log2_i    in   logic [4:0] [CFG.num_rings]                  SIZE_LOG2 of each data ring
 pop_ring_i          in   logic [RingW-1:0]                            ring of the pop (pop_valid_i)
@@ -1287,7 +1425,7 @@ burst answered in that cycle is back in its free list. Per ring the tracker keep
 the end offset of each burst and whether a record ends there. A ring's acknowledged pointer is the
 end of the last record all of whose bursts have their responses. A publish waits until the
 acknowledged pointer covers its write pointer, then issues the writeback as a one-beat burst with
-the ring's ID, and the interrupt status is set when the writeback's own response arrives.
+the ring's ID whether or not the previous writeback has its response, and the interrupt status is set when the writeback's own response arrives.
 Writebacks take tracker slots like data bursts. b_ready follows the synchronized reset, so it is
 high from the first cycle out of reset.
 
@@ -1299,6 +1437,12 @@ two-entry buffer. Its records are urgent and wait for space instead of being dro
 request_ready_o falls while the buffer is full.
 
 A SLVERR or DECERR response sets the ring's sticky error and stops the ring as a disable does.
+The error is taken from the tracker's response stage, one cycle before the burst's entry is read,
+so the ring leaves the issue decision in the second cycle after the response handshake. A separate
+flop per ring keeps irq_o low from then until the ring is enabled again, because the sticky error
+itself clears once software has taken the enable away. A tag of a stopped ring is discarded in
+hfh_ring_pop, and the flit that belongs to it is dropped one cycle later, in the cycle its context
+would have taken it.
 quiesce_i stops new AW handshakes and new pops, and idle_o rises after the last response.
 
 The settings that feed long paths (mode, ring size and mask, PUBLISH_TIMER, THRESHOLD and the
@@ -1369,6 +1513,7 @@ request_valid_i      in   logic                                        request r
 request_flit_i       in   hfh_flit_t                                   the flit (request_valid_i, request_ready_o)
 request_ready_o      out  logic                                        request flit taken
 subscription_i       in   hfh_subscription_t [CFG.num_channels]        committed subscriptions
+channel_cfg_i        in   hfh_channel_cfg_t [CFG.num_channels]         committed channel settings, only the enable is read
 ring_cfg_i           in   hfh_ring_cfg_t [CFG.num_rings+1]             committed ring settings
 quantum_i            in   logic [15:0]                                 GLOBAL.QUANTUM
 urgent_rate_i        in   logic [15:0]                                 GLOBAL.URGENT_RATE
@@ -1601,20 +1746,26 @@ staging blocks              hfh_ring              17 x 2,048 bits               
 write tracker               hfh_ring              256 x about 48 bits           same                   hfh_ram_1r1w
 channel counters            hfh_regs              8 x 2 x 64 x 320 bits         8 x 2 x 16 x 320 bits  hfh_ram_1r1w
 channel shadows             hfh_regs              64 x 234 bits                 16 x 234 bits          hfh_ram_1r1w
-committed channel settings  hfh_regs              64 x 234 bits                 16 x 234 bits          flops (open)
+committed channel settings  hfh_regs              64 x 234 bits                 16 x 234 bits          flops
 ==========================  ====================  ============================  =====================  ============
 
 The queues of hfh_fanout take about 3.50 Mbit at full size and 875 kbit at the pnr size, and its
 contiguity state 186 kbit and 11.6 kbit.
 
-The committed channel settings and subscriptions are read by several units in parallel through the
-array ports channel_cfg_i, channel_profile_i and subscription_i, and are held in flops in hfh_regs
-and distributed as arrays. At about 15 kbit in the full configuration they break the 4,096-bit rule.
-This is an open point of hfh_regs, not a settled rule. Moving them behind hfh_ram_1r1w needs a read
-port per consumer and a lookup stage in each reader, and is not done.
+The committed channel settings and subscriptions (about 15 kbit at full size) are held in flops in
+hfh_regs and leave it as the arrays channel_cfg_o, channel_profile_o, channel_lane_o and
+subscription_o. hfh_frame, hfh_seq, hfh_gap, hfh_buf, hfh_fanout and hfh_recov index these arrays by
+channel in the same cycle, hfh_seq at two stages of its pipeline, and the drain pause of hfh_gap
+reads the subscriptions of every channel at once. One RAM in hfh_regs would need a read port for
+every such reader, so the arrays stay in flops and break the 4,096-bit rule. To move them, hfh_regs
+would broadcast each commit as one channel index with its new values, and each reader would keep a
+copy of the fields it uses behind hfh_ram_1r1w, written by the broadcast and read in a pipeline
+stage of its own. The drain pause would keep only the ring masks (64 x 16 bits) in flops of its own.
+The commit handshake would then wait until every copy has been written.
+
 The context fields of hfh_recov (4,544 bits at full size) are one flop array per field, the largest
-64 x 16 bits, because the response checks, the allocation and the deadline compare read every
-context in parallel.
+64 x 16 bits, because the response checks, the allocation, the issue pick and the deadline compare
+read every context in parallel.
 
 Budgets
 -------
@@ -1650,6 +1801,12 @@ records of their ring, which at 16 rings costs far more than the latency budget,
 leave the W channel as the only limit. Writebacks hold slots like data bursts. Issue is paced only
 when fewer than a thirty-second of the slots or a sixteenth of the beats are free.
 
+Bursts whose AW was accepted wait for their W beats in a 16-entry queue in hfh_ring_wdata, and the
+AW channel can run that far ahead of the W channel while short bursts bunch. A deeper queue would
+let the outstanding bursts of 16 rings reach the pacing limit. A waiting writeback gives way to
+eligible data bursts until four of them have passed it. Publish timers of all rings expire on the
+same tick, and sixteen writebacks issued first would hold the records of every ring behind them.
+
 Latency is counted from the cycle in which a message's last byte is accepted on the winning port to
 the AW handshake of the burst that carries the first byte of its record. The target is 48 cycles in
 low-latency mode at 80% load.
@@ -1682,6 +1839,7 @@ there, in particular: provisional messages are classified again in position orde
 closes; a heartbeat is never provisional; a context's generation advances with every request it
 issues; the classify stage forwards from the two stages behind it and from the write-backs of the
 previous two cycles; hfh_gap reports an empty drain list when its last item leaves on the lane output;
-and the arbiter's copy of E is written at write-back, so it never runs ahead of E. One case has no
-rule yet: a channel that synchronizes while its two lines straddle a session change can adopt the
-older session and then drop the newer one as stale.
+and the arbiter's copy of E is written at write-back, so it never runs ahead of E. A channel that
+synchronizes while its two lines straddle a session change follows the rule of `Session change`_:
+only the synchronizing line has carried the session, so in AB mode, while the other line is up, a
+newer id from a line that has not carried the current session is stale and starts no change.

@@ -20,37 +20,37 @@ specification that state it.
      - One channel filled its port pair with 24-byte messages and A lost a packet. Each drained item needed a pipeline slot, but only 0.25 slots per cycle were free while new messages joined the run at 0.375, so the run grew until quota refusals broke recovery.
      - high
      - One event moves E across a whole run, and hfh_gap streams the drain list into free output cycles (Drain, Progress rules).
-     - gap_review (drain rate of a held run behind a port pair full of 24-byte messages), and gap_runs, not yet written
+     - gap_review, where a held run behind a port pair full of 24-byte messages drains at 0.630 items per cycle and shrinks by 0.247 items per cycle beyond its appends (seed 1, make test). gap_runs is not yet written
    * - D2
      - A run drained its last cell just before the next message at E was held as a new run. No gap emptied after that, so nothing started its drain and the channel hung.
      - high
      - A draining flag sends messages at E to the open drain list, and it clears only when the last position placed is E - 1 (Drain).
-     - gap_runs, top_drain_append and the pipeline model of make model, not yet written
+     - top_drain_append, where the next packet at E is held within two cycles of the run's last drained item in at least one of 32 rounds, and seq_drain_stranded_append; gap_runs and the pipeline model of make model are not yet written
    * - D3
      - In packet sequencing a ring whose queue freed in mid-packet got the tail of a packet without its head or a GAP record, and a quota refusal in mid-packet turned the other line's copy of the refused message into a duplicate.
      - high
      - hfh_fanout drops whole packets per ring, and a refusal inside a packet discards the packet's held messages so the whole packet is recovered (Progress rules, hfh_fanout).
-     - fanout, top_packet_mode (not yet written)
+     - fanout, and top_packet_mode, where a cap of 20 cells refuses the third message of a held packet, the packet's held messages are discarded (REFUSED 4, CELLS_USED 16) and line B then delivers every packet whole
    * - D4
      - A short message on A completed behind a long one in hfh_frame's output, so B's later copy reached the arbiter first and won.
      - medium
      - hfh_frame pushes each descriptor when its message completes, apart from the data, and the arbiter merges the ports by stamp (hfh_frame, Lane arbitration).
-     - frame, top_long_short (not yet written)
+     - frame, top_long_short
    * - D5
      - The master-link budget counted message bytes, but a 24-byte message makes a 48-byte record, so four rings subscribed to one line of minimum messages need about 172 Gb/s against 131 Gb/s.
      - high
      - Guarantees are stated in record bytes, delivery sheds load per ring with exact GAP records, and hfh_regs refuses rates beyond the sustained rate (Budgets).
-     - sched, top_overload (not yet written)
+     - sched, top_overload (listed as known failing, because sequencing refuses and loses the overloaded channel)
    * - D6
      - A moved to a new session while B still sent the old one, so each B message looked like another change, and the changes back and forth delivered messages twice.
      - high
      - The previous session id is kept and its messages are dropped as stale, and responses are checked against their context's session (Session change, Recovery).
-     - seq_session (case lagging line), top_session_skew not yet written
+     - seq_session (case lagging line), and at the top level seq_session_lagging_line (line A leading on one lane, line B on the other) and top_session (channels 40 and 43), which stand for top_session_skew
    * - D7
      - With the pool held by other channels, a raised reservation granted holds for which no cell was free.
      - high
      - The quota unit keeps the committed count and grants above a reservation only within it, and a raise is accepted only up to the total less that count (hfh_buf).
-     - buf and gap_exhaust, both listed as known failing, and top_quota_change, not yet written
+     - buf, where a raise into a full pool and one into a pool in use are clipped at the total less the committed count and a hold within the raised reservation is then granted (the test is listed as known failing for a later phase), gap_exhaust and top_quota_change
    * - D8
      - A reset after an AW and two of four W beats left the interconnect expecting two beats and holding responses, which then completed and retired new bursts.
      - high
@@ -60,12 +60,12 @@ specification that state it.
      - A 20,000-message response for lane 0 waited behind lane 0's ports, and lane 1's responses queued behind it in frame 4 until lane 1's channel exhausted its quota.
      - medium
      - Each lane has its own response buffer after frame 4, and each request's credit is reserved in the lane's buffer (Recovery).
-     - recov_contexts and top_isolation, not yet written
+     - recov_lanes at the top level, where lane 0 recovers a 3,000-message gap under full line traffic while lane 1 recovers single lost packets with nothing lost or refused. The 20,000-message response of the case is not run, and recov_contexts is not yet written
    * - D10
      - With both lines delivering the same large frames back to back, a lane saw 1.23 events per cycle and the last message of a 1,500-byte frame waited 22 to 31 cycles.
      - high
      - The arbiter drops duplicates below its copy of E without a slot, and the frame FIFOs absorb back-to-back bursts at a cost in latency (Lane arbitration, Budgets).
-     - frame, top_back_to_back (not yet written)
+     - frame, top_back_to_back (listed as known failing, for an OVERRUN at the guaranteed rate and a late synchronization)
    * - D11
      - With one burst per 48-byte record at 80% load, 64 slots were used up in 107 cycles while the first response came at cycle 320, so records waited up to 213 cycles for their AW.
      - high
@@ -75,7 +75,7 @@ specification that state it.
      - Holds and drains on both lanes needed eight link RAM accesses per cycle from a two-port macro.
      - high
      - The links are banked beside the cells with a write queue per bank, and each bank keeps its free cells in an index FIFO (hfh_buf).
-     - buf (both lanes writing and reading every cycle, listed as known failing)
+     - buf, where both lanes write and read every cycle (191 bank conflicts in 20,000 cycles at seed 1) and a reset with 16,362 cells held is followed by the whole pool handed out again (the test is listed as known failing for a later phase), and top_reset_cells, where a block reset in mid-traffic leaves COMMITTED_CELLS, every CELLS_USED and REFUSED at 0 and four channels then fill exactly 16,384 cells
    * - F1
      - A bit error in the session id or sequence number of a frame whose first messages were already released switched the channel to a false session or opened a gap to a false position, after which every real message was dropped.
      - high
@@ -85,22 +85,22 @@ specification that state it.
      - B lagged A, A lost the last message of a session and changed session at once, so B's copy arrived as stale and the message was lost without a GAP record.
      - high
      - In AB mode the old session stays open until the other line changes too, the session timer expires or the other line goes down, and the new session waits in a pending bank (Session change).
-     - seq_session and top_session_end, not yet written
+     - seq_session, and at the top level seq_session_lagging_line and top_session (channel 40), which stand for top_session_end
    * - F3
      - Draining 2,304 recovered short messages to two rings needed 96 record bytes per cycle against 51.2, so the queues overflowed within about 275 cycles and dropped other channels' messages too.
      - high
      - hfh_fanout exports a backlog flag per ring, and hfh_gap pauses a drain for at most 2,048 cycles while a subscribed ring with host space is backlogged, never holding live messages (Progress rules).
-     - fanout, gap_runs and top_drain_pause (not yet written)
+     - fanout and top_drain_pause (see D17); gap_runs is not yet written
    * - F4
      - Two overloaded rings always held urgent GAP records, and because the urgent class is served first the other 14 rings fell below their guaranteed minimums.
      - high
      - A token bucket per ring limits urgent service, urgent bytes are charged to the deficit, and the urgent rates count in the rate rule (hfh_sched).
-     - sched, top_urgent_overload (not yet written)
+     - sched, top_urgent_overload (listed as known failing, for the same loss as top_overload)
    * - F5
      - A tail gap kept growing after its context stored its range, and the responses filled only that range until the retries ran out, so the rest was marked lost without ever being requested.
      - high
      - After each response and timeout hfh_recov reads the gap's current range, the retry count restarts when positions were filled, and RECOV_LOST applies only to an unchanged range (Recovery).
-     - recov_contexts and top_growing_gap, not yet written
+     - recov_grown_gap_rerequest and recov_retry (channel 3) at the top level, which stand for top_growing_gap, and recov_contexts is not yet written
    * - F6
      - At 1 us write latency 64 slots allow one burst per five cycles, so with 16 low-latency rings each ring got a slot only every 80 cycles, beyond the 48-cycle target.
      - high
@@ -130,4 +130,4 @@ specification that state it.
      - A 20,000-message gap filled, and its drain ran at up to 0.7 items per cycle into a ring that also took another channel of the lane and was served about 0.55 records per cycle, so the queue filled in about 430 cycles and the other channel's messages were dropped.
      - high
      - The drain pauses while a subscribed ring that still makes progress has that lane's queue over its backlog mark, and a ring that made no progress for the pause limit no longer holds drains (Progress rules).
-     - top_isolation and top_drain_pause, not yet written
+     - top_drain_pause, where 7,980 items of a 24-byte channel drain into a ring slowed to 10% AW and 50% W ready that a live channel of the same lane shares, the ring is backlogged in 12,678 cycles, and every record of both channels arrives with RING.DROPS 0 (seed 1, make test). The test does not observe the pause itself. top_isolation also covers the case

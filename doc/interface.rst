@@ -565,7 +565,9 @@ The change then runs in this order.
    are set to ``first_sequence`` of the channel's profile.
 4. A SESSION record names the new id, with ``first_sequence`` as its position.
 5. The held messages of the new session are judged in the order in which their
-   packets closed.
+   packets closed. A heartbeat of the new id that closed during the hold opens
+   a gap below its position as usual, but is not delivered as a HEARTBEAT
+   record when it lies at E.
 
 Positions of the old session above H are not reported, because the block has no
 knowledge of them.
@@ -595,14 +597,26 @@ Reorder buffer
 Held messages are kept in a shared buffer of ``CFG.num_cells`` cells of 64
 bytes. A held message takes max(1, ceil(length / 64)) cells. The committed count
 is the sum over channels of the larger of each channel's use and its
-reservation. A channel's holds are always granted up to ``reserve_cells``, and
-above it a hold of *k* cells is granted only while the committed count plus *k*
-is at most the total and the channel's use plus *k* is at most
-``reserve_cells`` + ``cap_cells``. A freed cell counts for later holds from the
+reservation. A channel's holds are always granted up to ``reserve_cells``.
+Above it, a hold of *k* cells by a channel with use *u* is granted only while
+*u* + *k* is at most ``reserve_cells`` + ``cap_cells`` and the committed count
+plus the growth of the channel's share, *u* + *k* - max(*u*, ``reserve_cells``),
+is at most the total. A freed cell counts for later holds from the
 second cycle after its free, and committed settings apply to holds from the
-second cycle after their commit event. A refused message is dropped and counted
-in REFUSED, and its position is left inside or at the tail of a gap, so it is
-recovered like any other loss. The buffer never stalls ingress.
+second cycle after their commit event.
+
+The cells are spread over banks, and the two lanes must write distinct banks in
+a cycle. A hold is therefore also refused, within its reservation too, when the
+free cells outside the bank holding the most free cells would not cover every
+cell granted and not yet written, unless the other lane has no cell left to
+write. It refuses only while the free cells not yet promised to granted holds
+are fewer than the free cells of one bank plus the hold, which in the block
+happens only near the total. The exact timing of this rule is that of hfh_buf
+in the architecture document.
+
+A refused message is dropped and counted in REFUSED, and its position is left
+inside or at the tail of a gap, so it is recovered like any other loss. The
+buffer never stalls ingress.
 
 A message at E that fills the head gap of a channel that is not draining is
 delivered without entering the buffer, so recovery does not wait for buffer
@@ -610,8 +624,12 @@ space. When the head gap closes, the run behind it drains in position order, and
 the channel is draining until the run is empty. Messages arriving at E
 meanwhile, recovered ones included, join the end of the drain and need quota
 like any other hold. A drain pauses while a ring subscribed to the channel, that
-has host space, has a queue more than half full, for at most 2,048 cycles per
-pause, and live messages of other channels never wait for it.
+has host space, has a queue more than half full. A paused drain still releases
+one cell of its run for every cell that joins it, so the channel's own arrivals
+pass at their rate and an overloaded ring drops them at delivery. A ring that
+writes no record for 2,048 cycles no longer pauses drains, and a paused drain
+releases at least one message in every 1,024 cycles, so every drain ends in
+bounded time. Live messages of other channels never wait for a drain.
 
 A disabled channel is flushed. Its held messages are discarded without records,
 its cells are freed, its contexts are freed, and its later messages are dropped
@@ -681,7 +699,9 @@ their timestamp is ``time_i`` when they are read from the queue for writing. A
 ring drops whole packets of a channel that uses packet sequencing, deciding at
 the packet's first message, which reserves room for the whole packet, and then
 its GAP record names packet numbers. A packet that is cut short returns the
-room it did not use at the channel's next item. Because any one message of a
+room it did not use at the channel's next item, or when the channel is
+disabled. A message of the packet that arrives after that return is charged on
+its own and cuts the packet when it does not fit. Because any one message of a
 packet can be as long as the packet's flit bound, a packet whose bound x 64 + 32
 exceeds the ring's record limit is dropped whole at its first message. A
 ring that drops any item between SNAP_BEGIN and SNAP_END drops the rest of the
@@ -905,9 +925,10 @@ ID. The value is
 little endian, with the write pointer in bytes 0 to 3 and the publish count in
 bytes 4 to 7. The publish count is the number of publishes since the ring was
 enabled, including this one, so the first writeback carries 1. Rules that fire
-while a publish waits are collected into the next publish, which takes its
-target when the waiting one is issued, so every rule that fires is covered by a
-writeback within two write latencies. Writebacks of a ring are issued in order,
+while a publish waits are collected into the next publish, which starts and
+takes its target when the waiting one is issued, so every rule that fires is
+covered by a writeback within two write latencies. A writeback does not wait
+for the response of the ring's previous writeback. Writebacks of a ring are issued in order,
 and ``PUBLISHED_POINTER`` holds the pointer of the last one issued. A publish
 never covers a burst whose write response was an error.
 
@@ -921,10 +942,12 @@ Write errors
 A write response of SLVERR or DECERR to any burst of a ring, writeback included,
 sets the matching bit of the ring's ``ERROR_STATUS`` and stops the ring. The
 ring then behaves as if software had disabled it, and ``CONTROL.ENABLE`` reads
-0. The ring stays stopped until software enables it again, which is allowed
-while the error bit is still set. A stopped ring raises no interrupt, and a
-writeback response that arrives after the error does not set
-``IRQ_STATUS.PUBLISH``.
+0. No AW of the ring becomes valid later than two cycles after the handshake of
+the failing response. The ring stays stopped until software enables it again,
+which is allowed while the error bit is still set. A stopped ring keeps
+``irq_o`` low from the second cycle after the handshake of the failing response
+until it is enabled again, even while ``IRQ_STATUS.PUBLISH`` is set, and a writeback response that
+arrives after the error does not set ``IRQ_STATUS.PUBLISH``.
 
 Request ring
 ~~~~~~~~~~~~
@@ -955,7 +978,9 @@ Offset  Bytes  Content
 A request takes the lowest free context. A context freed while a response frame
 for it is arriving is free again once that frame has ended. Each context keeps an 8-bit
 generation, reset to 0, that is incremented before each request it carries, so
-the first request of a context after reset carries generation 1.
+the first request of a context after reset carries generation 1. A request
+record that leaves after its context was freed also uses up a generation, so a
+response to it is counted as ``RESPONSE_GENERATION`` once the context is reused.
 
 The credit is 24 bytes for each unit of the response buffer of the channel's
 lane that no other request holds, where a unit is one message descriptor and

@@ -139,7 +139,7 @@ Pipeline:
 Counterexamples
 ---------------
 
-Each counterexample below becomes a directed test. The tests are not yet written, because hfh_seq, hfh_gap and hfh_recov are not built. ``make counterexample`` keeps the first seven as records: it turns one rule off in a copy of the model, and it fails if that copy no longer violates the named property.
+Each counterexample below has a directed test of the same name in dv/top, which drives the block through its ports. The test checks the property that the model found violated, and it compares the records with the reference model or, in the recovery cases and in seq_start_across_session_change, with the publisher history of the recovery server model. The three pipeline cases depend on the cycle in which two events meet inside hfh_seq or hfh_gap, which cannot be set from the ports, so their tests sweep the timing around the case and do not show that the exact cycle was reached. ``make counterexample`` keeps the first seven as records: it turns one rule off in a copy of the model, and it fails if that copy no longer violates the named property.
 
 .. list-table::
    :header-rows: 1
@@ -149,28 +149,28 @@ Each counterexample below becomes a directed test. The tests are not yet written
      - Directed test
    * - Without provisional messages, a frame with a corrupted session id synchronizes or changes the channel to the false session before its error arrives.
      - a corrupted session never becomes current
-     - seq_corrupted_session_frame
+     - seq_corrupted_session_frame (passes): a false session id in a frame that the MAC flags at its last beat, seven of its eight messages ending before the beat that carries the error, on an unsynchronized channel, an AB channel and an A_ONLY channel
    * - Without the session hold, the leading line loses the end of a session and changes session at once, and the lagging line's intact message of the old session is dropped as stale.
      - intact message of a closed session was neither delivered nor named
-     - seq_session_lagging_line
+     - seq_session_lagging_line (passes): the leading line loses the last two packets of the session or only its last message, with line A leading on one lane and line B on the other
    * - Without the re-request of the current range, a requested gap grows by a heartbeat, the retries ask again for the stored range, and the gap falls back to a snapshot although the server would have answered.
      - snapshot although every response came inside the timeout
-     - recov_grown_gap_rerequest
+     - recov_grown_gap_rerequest (passes): the model's case in snapshot mode with one retry, and the same growth followed by a timeout, after which the whole current range is requested with the retries restored
    * - Without rule 13, line B synchronizes the channel on the newer session while line A still sends the older one. A's heartbeat starts a hold for the older session, the hold window expires, and B's next message of the newer session is dropped as stale.
      - intact message of a closed session was neither delivered nor named
-     - seq_start_across_session_change
+     - seq_start_across_session_change (passes): the model's case with either line leading, the lagging line sending five messages and a heartbeat of the older id before the hold window would expire
    * - Without forwarding from the two previous write-backs, a duplicate whose read met the first copy's write-back sees the old E and is delivered again.
      - position sent twice on the lane output
-     - seq_forward_write_back
+     - seq_forward_write_back (passes): nearest case, both lines carrying the same packets back to back with the second copy 0 to 11 cycles behind, for 24-byte and 64-byte messages on both lanes
    * - With the empty report sent when the last item is read rather than when it leaves, a paused drain holds that item in the output register while the flag clears.
      - flag cleared with an item in the output register
-     - gap_drain_report_after_output
+     - gap_drain_report_after_output (passes): nearest case, held runs drained behind live messages at E into a ring whose host accepts W beats in 30% of cycles, slower than a drain, so the ring's queue is expected to fill and pause the drain (the pause cannot be seen at the ports)
    * - Clearing the flag on any empty report strands an item that was appended just after the report was posted.
      - flag cleared with items on the drain list
-     - seq_drain_stranded_append
+     - seq_drain_stranded_append (passes): nearest case, twelve drains on each lane that end while line A is still sending at E, with the lag, packet size and idle time varied
    * - With generations modulo 2, a response outlived two requests of its context, and its end was taken for the end of the current request.
      - response ended and left its gap unchanged
-     - recov_late_response_after_reuse
+     - recov_late_response_after_reuse (passes): the model's case with generations modulo 256, an answer arriving after its context issued two more requests and again after the context was reused
 
 With the two flag assertions removed, both pipeline copies go on to send a position out of order on the lane output, because a message at E is delivered directly ahead of the item still waiting. That was run by hand and is not part of the target. The fourth case led to rule 13, and the timely runs no longer assume that the channel synchronizes before its lines straddle a session change. The last case was found while the model compared generations at the end of a response. The model now marks a response dead when its context issues a new request or is freed, acts on the end of a live response only, and asserts that a live response still matches its context's generation and epoch.
 
@@ -190,12 +190,12 @@ Results
    * - recovery
      - 638,757
      - 2,943,928
-     - 85 s
+     - 134 s
      - passed
    * - pipeline
      - 631,135
      - 6,880,318
-     - 94 s
+     - 275 s
      - passed
 
-The recovery row is from ``make -C dv/model recovery`` after rule 13 was added, which took 1 min 48 s with generation and compilation. The pipeline row and the following figures are from the run before that change, which the change does not touch: the whole target took 2 min 48 s, and ``make counterexample`` found all seven recorded counterexamples with one verifier thread in 3 min 3 s, most of it compilation. After the change only the recovery counterexample of rule 13 (``counterexample-LagRule``) was run again, and it found its trace. rumur comes from the Debian package of the same name.
+Both rows are from one ``make model`` run of the current models on a heavily loaded machine, which took 8 min 14 s with generation and compilation. The same pipeline model took 94 s and the recovery model 85 s in an earlier run on a less loaded machine. ``make counterexample`` found all seven recorded counterexamples in 2 min 25 s. rumur comes from the Debian package of the same name.

@@ -105,7 +105,8 @@ Unit tests
 
 Unit tests sit in dv/unit/ and drive one unit, or a unit with the memories it owns, from the model's
 view of its boundary. hfh_seq, hfh_gap, hfh_buf and hfh_recov are the hardest units and get the most
-directed cases.
+directed cases. gap_runs and recov_contexts are planned and not written. Until they are, hfh_gap is
+tested by gap and gap_smoke, and hfh_recov by recov_smoke and the recov_ tests at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -120,15 +121,17 @@ directed cases.
    * - seq_judge
      - one lane against the sequencing model (dv/ref/hfh_ref_seq.c) and a test-only model of hfh_gap, hfh_buf and hfh_recov (dv/unit/seq_common), comparing every lane item, its bytes and the counter increments per channel: first-packet synchronization, cut-through, duplicates of both lines, fills at the bottom, top and middle of gaps and of a whole gap, the fifth-gap refusal, heartbeats at E and above H with the gap lost at window expiry, provisional abort, the 512-message table limit, a long message ahead of a short one on A (design review D4), A and B aligned at one message per cycle and B two cycles behind (D10, and the forwarding counterexample), then three rounds of random A/B feeds with skew, loss, different packet boundaries per line, heartbeats, A_ONLY and B_ONLY, a 4-byte sequence that wraps and packet sequencing, with beat backpressure, drain pauses and command stalls. Not covered yet: line R items, quota refusals and a reset in mid-traffic
    * - seq_session
-     - session change with a lagging line in AB mode (design review F2, D6 and the seq_session_lagging_line counterexample), the hold ended by the other line, the session timer and line down, a gap opened while the other line is down, stale ids during the hold, a gap in the new session filled after the change, a change with a request outstanding (RECOV_PENDING, then the GAP item and RECOV_CANCEL), a change while a long run drains, A_ONLY, and a frame with a corrupted session id aborted before it can start or change a session (seq_corrupted_session_frame). The open case seq_start_across_session_change is not written
+     - session change with a lagging line in AB mode (design review F2, D6 and the seq_session_lagging_line counterexample), the hold ended by the other line, the session timer and line down, a gap opened while the other line is down, stale ids during the hold, a gap in the new session filled after the change, a change with a request outstanding (RECOV_PENDING, then the GAP item and RECOV_CANCEL), a change while a long run drains, A_ONLY, and a frame with a corrupted session id aborted before it can start or change a session (seq_corrupted_session_frame). The straddle case is run at the top level by seq_start_across_session_change and top_session_straddle
    * - gap_runs
      - holds with each placement, commits of each piece kind, drains with appends in the cycle the list runs empty, DRAINED positions, the drain pause started, cleared and at its 2,048-cycle limit, timers within 160 cycles of their tick, discards
-   * - buf_banks
-     - one write and one read per lane per cycle, bank collisions and queue bypass, the quota formula and committed count, lowered reservations, both lanes asking in one cycle, the cell count invariant, no free-list pass after reset
+   * - buf
+     - hfh_buf against a model written from the quota rule of the architecture specification (grants from registered values, the previous cycle's charges and the lower lane's request, events applied a cycle later, the bank supply check with its idle case, the settle scan one channel per cycle), comparing every grant, the committed count and the use of every channel in every cycle: the pool filled to the total and the last cell asked by both lanes, a reset with 16,362 cells held and the whole pool handed out again, a raise clipped at the total less the committed count and granted within it, a lowered reservation released by the scan, both lanes writing and reading every cycle, lane 1 reading lane 0's bank whenever it can, and six rounds of random holds, commits, joins, reads and frees near the total, with every link and cell checked against what was written and no cell handed out while it is held. The scan's starting channel is not specified, so the test finds it from the first lowering after each reset
+   * - gap
+     - hfh_gap over hfh_buf at its ports against a model of the placement rules: a GAP_COMMIT with PLACE_DRAIN, a PLACE_DRAIN hold and a GAP_DRAIN each opening an empty drain list with their position and epoch (epochs 0, 1, 77 and 255), drained fields, data and DRAINED positions, then channel flushes (GAP_DISCARD with all) while the drain lists, runs and provisional runs of three other channels of the lane are long and their holds, PLACE_FREE commits and drains follow the flush at once, checking that nothing of the flushed channel drains beyond the four flits of the output queue and that every channel's use in hfh_buf returns to what the model holds
    * - recov_contexts
      - pending slots with no free context, the lowest free context, credit reservation, header, session and credit checks, query after LAST and after timeout, each row of the retry table, RECOV_LOST against a changed gap, snapshot wait and continue, separate lane buffers
    * - fanout
-     - multicast in the same cycles, reservation at the first flit, per-ring drops with exact GAP records that take no queue flit and carry packet flag 0, restart on epoch and enable, whole packets with the flit bound of the first item reserved and the rest released at the last item, at a cut and at a disable, whole snapshots, the record size limit, urgent flags, the record after the head, the backlog threshold, pop latency, flush on disable
+     - multicast in the same cycles, reservation at the first flit, per-ring drops with exact GAP records that take no queue flit and carry packet flag 0, restart on epoch and enable, whole packets with the flit bound of the first item reserved and the rest released at the last item, at a cut, at a ring disable and at a channel disable, whole snapshots, the record size limit, urgent flags, the record after the head, the backlog threshold, pop latency, flush on disable
    * - sched
      - class order, the urgent bucket limit and its deficit charge, guaranteed buckets, weighted shares within 3% at unit level, the space credit skip, one record choice per cycle
    * - ring
@@ -200,31 +203,33 @@ The remaining top-level tests cover the corner cases and the review findings.
    * - top_drain_rate
      - a drain at line rate on both ports of a pair, the list empties and no quota refusal occurs
    * - top_drain_append
-     - messages at E arriving as the drain list runs empty
+     - 32 rounds on one channel of lane 1: A loses a packet and holds four behind it, B fills the gap, and A's next packet at E follows the fill by two more cycles each round, so its first hold meets the last drained item of the run; every record against the model, and at least one round within two cycles of the run's end (design review D2)
    * - top_packet_mode
-     - packet sequencing with ring overflow and quota refusal in mid-packet
+     - packet sequencing with a cap of 20 cells: A holds two packets of four 2-cell messages behind a lost packet and is refused at the third message of the next, whose held messages are discarded (REFUSED 4 and CELLS_USED 16 read while A leads), and the lagging line B then delivers every packet whole (design review D3)
    * - top_long_short
-     - a long message ahead of a short one on A and a packet boundary before it on B
+     - a message of 400 to 1,400 bytes and a 24-byte one in one frame on A and in two frames on B, timed so that B's short copy completes 3 to 12 cycles after A's, 160 times over four channels, with every record compared exactly, so A's short copy wins each time
    * - top_overload
-     - multicast of minimum messages beyond the master link, exact GAP records and guaranteed minimums
+     - one line of 24-byte messages at line rate in four rings with WRITE_LIMIT at 64 bursts, and four quiet channels in four other rings with MIN_RATE 1,024; the four rings drop with delivery GAP records that name exactly the missed positions and take a later packet whole, the quiet rings drop nothing, and a MIN_RATE beyond the rate rule is refused
    * - top_session_skew
      - a session change with A and B skewed, both orders
    * - top_quota_change
-     - reservation and cap changes under traffic, refused raises and deferred decreases
+     - one channel holds 1,600 cells behind a gap, a second channel's reservation raise to one cell beyond the total less COMMITTED_CELLS is refused (SLVERR, ERROR_STATUS.RESERVE) and one to exactly that figure is taken, after which the first channel is refused and the second is granted within its reservation with the pool at the total; the reservation is then lowered and COMMITTED_CELLS follows the use down (design review D7)
    * - top_back_to_back
-     - back-to-back frames on both ports under the FIFO assertions, latency reported
+     - the same frames of 59 24-byte messages (about 1,500 bytes) on both lines of a pair back to back at line rate, B level with A, 3 cycles behind and 5 cycles ahead; every message delivered once and in order under the RTL assertions, latency from the last byte to the AW reported
    * - top_corrupt_frame
      - a bit error in the session id, in the sequence number and in a message, each ending in a MAC error
    * - top_session_end
      - the last message of a session lost on the leading line and delivered by the lagging one
    * - top_drain_pause
-     - a large drain towards two backlogged rings, no live message waits and no other channel drops
+     - a drain of 7,960 24-byte messages into a ring that the host slows to 10% AW and 50% W ready and that a live channel of the same lane shares throughout; the ring must backlog, and every record of both channels must arrive with no drop (design review F3 and D17)
    * - top_urgent_overload
-     - two rings overloaded with urgent GAP records, the others keep their guaranteed minimum
+     - two lines of 24-byte messages at line rate into two rings that count GAP records as urgent, with URGENT_RATE 256 and WRITE_LIMIT at 64 bursts, and 14 rings with MIN_RATE 640 fed below it; the 14 rings drop nothing and match the model, the two rings drop with exact GAP records
    * - top_growing_gap
      - a gap that grows at the tail after its request, recovered without being marked lost
    * - top_reset
      - the reset tests below
+   * - top_reset_cells
+     - a block reset while four ports send and runs hold cells, then COMMITTED_CELLS, every CELLS_USED and REFUSED read 0, and four channels fill the pool again to exactly 16,384 cells with the four messages beyond it refused, so allocated plus free cells equal the total after the reset
 
 Some of the cases above are built under other names, grouped so that the shared top-level build
 stays small.
@@ -239,24 +244,56 @@ stays small.
      - a session change with a lagging line and one with a gap open (top_session_skew, top_session_end)
    * - top_session_hold
      - a session hold of several thousand cycles while the leading line keeps sending
+   * - top_session_straddle
+     - a channel that synchronizes while its lines straddle a session change, against the sequencing model. The newer id synchronizes it from line B on one lane and from line A on the other while the other line still sends five messages and a heartbeat of the older id, which are stale (STALE 5) and start no hold, so the newer messages sent after the hold window would have expired are delivered. Then line A synchronizes a channel on the older id while line B, which has not carried it, sends the newer id first. B's ten messages are stale, A starts the change, and B's next packet of the newer id ends the hold
    * - top_packet_seq
      - packet-sequenced channels with A/B skew and loss filled by the other line (part of top_packet_mode)
    * - top_random
      - random traffic on fixed seeds over four ports and 16 rings with response delay and reordering, back-to-back frames and MAC errors
    * - recov_retry
-     - timeout and retry, retries exhausted to a lost gap, a grown gap requested again (top_growing_gap), a response overlapping live and delivered messages (top_retransmit_overlap), recovery mode NONE
+     - timeout and retry (the retry made one request timeout after the first, in the same context, TIMEOUTS 1, and answered), retries exhausted to a lost gap (one GAP record for the exact range, LOST 1), a heartbeat exposing a gap with no data on either line, which is requested, grows by a second heartbeat and after the answer is requested again for the rest of its range (top_growing_gap), a response reaching below the gap into delivered messages and above it into held and live ones, with every taken message counted once in DUP_R or RECOVERED (top_retransmit_overlap), and recovery mode NONE with no request and the gap lost after its window
    * - recov_snapshot
-     - retries exhausted to a snapshot, and a snapshot cut before its end and continued
+     - retries exhausted to a snapshot (two unanswered retransmissions, then a SNAPSHOT request for the head gap answered with one SNAP_END and 10 SNAP_MESSAGE records), and a snapshot cut before its end and continued by a SNAPSHOT_CONTINUE request
    * - recov_session
-     - a late response after its context was reused, a session change with a request outstanding (top_session_request), a lagging line
+     - a late response after its context issued two more requests and after the context was reused, each stale frame counted in RESPONSE_GENERATION with the channel unmoved, a session change with a request outstanding (top_session_request), which reports the requested range in one GAP record and drops every frame of the late answer, and a lagging line whose copies of the old session's end are delivered before the change
    * - recov_lanes
-     - one lane's recovery saturated while the other lane recovers
+     - one lane's recovery saturated while the other lane recovers: a 3,000-message gap on lane 0 under line traffic, larger than one credit, so the lane asks again for what is left after each answer, while an A_ONLY channel of lane 1 loses 2% of its packets. Both channels end with every message once and in order and LOST 0, lane 0 makes several requests, and at least one request of lane 1 is read between the first and the last request of lane 0
+   * - recov_server_faults
+     - 1,000 positions with 10% of packets lost on both lines, while the recovery server drops 20% of its answers, sends 30% past the timeout, repeats 30% after up to 2,000 cycles and spreads the rest over 200 to 2,500 cycles, so answers of different gaps overtake each other. Every position is delivered once in order or named by a GAP record counted in LOST. At the end the feed repeats its heartbeat while idle, because a position refused for want of a fifth gap is named only by a later message or heartbeat
    * - gap_ab_loss
      - independent loss on each line filled inside the gap window, one to four gaps held and drained, the fifth gap refused
    * - gap_exhaust
      - one channel at its reservation plus cap, then the shared pool exhausted, with ingress never waiting
    * - gap_review
      - the drain rate with the port pair full of 24-byte messages (top_drain_rate)
+
+The counterexamples of the protocol models (Protocol models, Counterexamples) have top-level tests
+of the same names. They compare the records with the reference model, except the recovery tests and
+seq_start_across_session_change, which check them against the publisher history of the recovery
+server model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Cases
+   * - seq_corrupted_session_frame
+     - a frame with a false session id that the MAC flags at its last beat, on an unsynchronized channel, an AB channel and an A_ONLY channel, with no change of session and each MAC error counted once (the session id part of top_corrupt_frame)
+   * - seq_session_lagging_line
+     - the leading line loses the end of a session or only its last message and the lagging line delivers it before the change, with line A leading on one lane and line B on the other (top_session_skew, top_session_end)
+   * - seq_start_across_session_change
+     - one line synchronizes the channel on the newer id while the other line still sends the older id and a heartbeat of it, in both orders, with one SESSION record, STALE counting the five older messages and the newer messages delivered after the hold window would have expired
+   * - seq_forward_write_back
+     - the same packets on both lines with the second copy 0 to 11 cycles behind, for 24-byte and 64-byte messages on both lanes, one duplicate counted per position
+   * - seq_drain_stranded_append
+     - drains of held runs that end while line A still sends at E, with the lag, the packet size and the idle time varied (part of top_drain_append)
+   * - gap_drain_report_after_output
+     - the same with a host that accepts W beats in 30% of cycles, so the ring's queue is expected to fill and pause the drains (part of top_drain_pause, with the pause itself not observed)
+   * - recov_grown_gap_rerequest
+     - a requested gap grown by a heartbeat, once answered inside the timeout and once timed out, requested by its current range each time and never as a snapshot (top_growing_gap)
+   * - recov_late_response_after_reuse
+     - an answer arriving after its context issued two more requests and again after the context was reused, each stale frame counted in RESPONSE_GENERATION with the channel unmoved, and answers of two lanes in the reverse order of their requests
 
 Corner cases
 ------------
@@ -265,9 +302,9 @@ Corner cases
 Corner case of the requirements                                         Tests
 ======================================================================  ================================================
 A and B splitting the same messages at different packet boundaries      seq_judge, top_ab_split
-a retransmission overlapping both live lines and delivered messages     seq_judge, top_retransmit_overlap
-a heartbeat exposing a gap with no data                                 seq_judge, top_heartbeat_gap
-a session change with a request outstanding                             seq_session, recov_contexts, top_session_request
+a retransmission overlapping both live lines and delivered messages     seq_judge, recov_retry
+a heartbeat exposing a gap with no data                                 seq_judge, top_heartbeat_gap, recov_retry
+a session change with a request outstanding                             seq_session, recov_session
 a record ending exactly at the ring end, and one needing a wrap marker  ring, top_ring_end
 ======================================================================  ================================================
 
@@ -287,6 +324,11 @@ transfer offered in the first cycle after reset. top_reset covers the block and 
 - An access in the first cycle after each reset ends: an AXI4-Lite write and read, a MAC beat that
   starts a frame, and a recovery beat.
 
+top_reset runs the block reset in mid-traffic, with frames queued on its port and bursts
+outstanding at the host, and the reset after QUIESCE and IDLE, followed by the accesses in the
+first cycle after it. The MAC model cannot yet cut a frame, so the MAC reset alone and the recovery
+source reset alone are not written, and the first-cycle accesses follow the block reset only.
+
 Cover points
 ------------
 
@@ -303,8 +345,8 @@ provisional abort with a pending session, sync and extension  hfh_seq       seq_
 hold ended by the other line, the timer, line down            hfh_seq       seq_session
 append in the cycle the drain list runs empty                 hfh_gap       gap_runs, top_drain_append
 drain pause started, cleared, at its limit                    hfh_gap       gap_runs, top_drain_pause
-quota refusal at reserve plus cap and at the total            hfh_buf       buf_banks, top_quota_change
-both lanes reading one bank, write queue bypass               hfh_buf       buf_banks
+quota refusal at reserve plus cap and at the total            hfh_buf       buf, top_quota_change
+both lanes reading one bank, write queue bypass               hfh_buf       buf
 pending slot with every context busy                          hfh_recov     recov_contexts
 each retry table row, snapshot wait, continue                 hfh_recov     recov_contexts, top_growing_gap
 response dropped for each header reason                       hfh_recov     recov_contexts
