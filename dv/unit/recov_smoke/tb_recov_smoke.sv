@@ -228,6 +228,22 @@ module tb_recov_smoke;
     end
   end
 
+  // cycle of every frame 4 input beat, keyed by the packet's timestamp and the beat number
+  int unsigned     beat_cycle       [longint unsigned];
+  longint unsigned frame_key;
+  int unsigned     frame_beat_index;
+
+  always @(posedge clk) begin
+    if (rst_n && frame_valid) begin
+      if (frame.first) begin
+        frame_key = frame.meta.timestamp;
+        frame_beat_index = 0;
+      end
+      beat_cycle[frame_key*1024+64'(frame_beat_index)] = now;
+      frame_beat_index++;
+    end
+  end
+
   function automatic int unsigned counted(string name);
     return stat_count.exists(name) ? stat_count[name] : 0;
   endfunction
@@ -323,6 +339,9 @@ module tb_recov_smoke;
     if (flit.data[255:208] != '0) fail("request tail bytes are not zero");
   endtask
 
+  // time_i in the cycle in which the header beat of the last frame sent was accepted
+  longint unsigned header_time;
+
   // one response frame: the 16-byte header, then the packet
   task automatic send_frame(byte unsigned magic, int unsigned context_id, int unsigned generation,
                             byte unsigned flags, longint unsigned q, byte unsigned packet[$],
@@ -346,6 +365,7 @@ module tb_recov_smoke;
       end
       axis.tlast = offset + StreamBytes >= bytes.size();
       axis.tuser = axis.tlast && user;
+      if (offset == 0) header_time = time_now;
     end
     @(negedge clk);
     axis = '0;
@@ -373,6 +393,69 @@ module tb_recov_smoke;
     repeat (200) @(negedge clk);
   endtask
 
+  localparam int unsigned HeaderBytes = 20;
+  localparam int unsigned MessageBytes = 24;
+
+  // flit bound of hfh_frame for a packet of 24-byte messages whose profile has a count field
+  function automatic int unsigned flit_bound(int unsigned messages);
+    int unsigned bound;
+    bound = (HeaderBytes + MessageBytes * messages + 63) / 64 + messages;
+    return bound > 255 ? 255 : bound;
+  endfunction
+
+  // the first count messages of a packet of packet_messages, from a frame whose header beat was
+  // taken at sent_time
+  task automatic expect_packet(int unsigned lane, int unsigned channel, longint unsigned first,
+                               int unsigned count, int unsigned packet_messages,
+                               int unsigned context_id, int unsigned generation, bit last_flag,
+                               hfh_kind_e kind, longint unsigned sent_time, bit snap_end_frame);
+    if (descs[lane].size() < count || beats[lane].size() < count)
+      fail($sformatf("lane %0d holds too few messages for %0d", lane, count));
+    for (int m = 0; m < count; m++) begin
+      hfh_message_t    d;
+      hfh_beat_t       b;
+      int unsigned     last_byte;
+      longint unsigned key;
+      d = descs[lane].pop_front();
+      b = beats[lane].pop_front();
+      if (d.kind != kind) fail($sformatf("message %0d kind %s", m, d.kind.name()));
+      if (d.line != LINE_R) fail("recovered message not on line R");
+      if (d.channel != ChannelW'(channel)) fail("recovered message channel");
+      if (d.position != first + m) fail($sformatf("message %0d position %0d", m, d.position));
+      if (d.index != IndexW'(m)) fail($sformatf("message %0d index %0d", m, d.index));
+      if (d.length != 16'(MessageBytes)) fail("recovered message length");
+      if (d.timestamp != sent_time)
+        fail($sformatf("message %0d timestamp %0d, expected %0d", m, d.timestamp, sent_time));
+      if (d.packet_mode != mold_profile().packet_sequencing) fail("recovered message packet mode");
+      if (d.first_in_packet != (m == 0) || d.last_in_packet != (m == packet_messages - 1))
+        fail($sformatf("message %0d packet flags %b%b", m, d.first_in_packet, d.last_in_packet));
+      if (d.aborted) fail("recovered message marked aborted");
+      if (d.session != session_id(channel)) fail("recovered message session");
+      if (d.request_context != ContextW'(context_id) || d.generation != 8'(generation)) begin
+        fail("recovered message context or generation");
+      end
+      if (d.port[0] != (last_flag && m == count - 1)) fail("LAST flag on the wrong descriptor");
+      // bit 1 of port may keep its frame's SNAP_END flag, so only other frames check it
+      if (!snap_end_frame && d.port[1]) fail("SNAP_END flag on a message of another frame");
+      if (d.packet_flits != (m == 0 ? PacketFlitsW'(flit_bound(packet_messages)) : '0))
+        fail($sformatf("message %0d packet_flits %0d", m, d.packet_flits));
+
+      // stamp is the frame 4 cycle of the input beat that holds the message's last byte
+      last_byte = HeaderBytes + MessageBytes * m + MessageBytes - 1;
+      key = sent_time * 1024 + 64'(last_byte / StreamBytes);
+      if (!beat_cycle.exists(key)) fail($sformatf("message %0d has no frame 4 input beat", m));
+      if (d.stamp != StampW'(beat_cycle[key]))
+        fail($sformatf("message %0d stamp %0d, expected %0d", m, d.stamp, beat_cycle[key]));
+
+      if (b.data[15:0] != 16'h1600) fail("message length field");
+      for (int k = 0; k < MessageBytes - 2; k++) begin
+        if (b.data[8*(k+2)+:8] != 8'(first + 64'(m + k)))
+          fail($sformatf("message %0d byte %0d", m, k + 2));
+      end
+      if (!b.last) fail("one-beat message without last");
+    end
+  endtask
+
   task automatic expect_messages(int unsigned lane, int unsigned channel, longint unsigned first,
                                  int unsigned count, int unsigned context_id,
                                  int unsigned generation, bit last_flag, hfh_kind_e kind);
@@ -381,24 +464,32 @@ module tb_recov_smoke;
            ));
     if (beats[lane].size() != count)
       fail($sformatf("lane %0d holds %0d beats, expected %0d", lane, beats[lane].size(), count));
-    for (int m = 0; m < count; m++) begin
-      hfh_message_t d;
-      hfh_beat_t    b;
-      d = descs[lane].pop_front();
-      b = beats[lane].pop_front();
-      if (d.kind != kind) fail($sformatf("message %0d kind %s", m, d.kind.name()));
-      if (d.line != LINE_R) fail("recovered message not on line R");
-      if (d.channel != ChannelW'(channel)) fail("recovered message channel");
-      if (d.position != first + m) fail($sformatf("message %0d position %0d", m, d.position));
-      if (d.length != 16'd24) fail("recovered message length");
-      if (d.session != session_id(channel)) fail("recovered message session");
-      if (d.request_context != ContextW'(context_id) || d.generation != 8'(generation)) begin
-        fail("recovered message context or generation");
-      end
-      if (d.port[0] != (last_flag && m == count - 1)) fail("LAST flag on the wrong descriptor");
-      if (b.data[15:0] != 16'h1600 || b.data[23:16] != 8'(first + m)) fail("message bytes");
-      if (!b.last) fail("one-beat message without last");
+    expect_packet(lane, channel, first, count, count, context_id, generation, last_flag, kind,
+                  header_time, 1'b0);
+  endtask
+
+  // snapshot descriptors made by hfh_recov, which carry no beats
+  task automatic expect_marker(int unsigned lane, hfh_kind_e kind, int unsigned channel,
+                               longint unsigned q, int unsigned context_id, int unsigned generation,
+                               bit last_flag);
+    hfh_message_t d;
+    if (descs[lane].size() == 0) fail($sformatf("no %s descriptor on lane %0d", kind.name(), lane));
+    d = descs[lane].pop_front();
+    if (d.kind != kind)
+      fail($sformatf("%s found where %s was expected", d.kind.name(), kind.name()));
+    if (d.line != LINE_R) fail($sformatf("%s not on line R", kind.name()));
+    if (d.channel != ChannelW'(channel)) fail($sformatf("%s channel %0d", kind.name(), d.channel));
+    if (d.position != q)
+      fail($sformatf("%s position %0d, expected %0d", kind.name(), d.position, q));
+    if (d.port[0] != last_flag) fail($sformatf("%s LAST flag %b", kind.name(), d.port[0]));
+    if (d.aborted) fail($sformatf("%s marked aborted", kind.name()));
+    if (d.session != session_id(channel)) fail($sformatf("%s session", kind.name()));
+    if (d.request_context != ContextW'(context_id) || d.generation != 8'(generation)) begin
+      fail($sformatf("%s context or generation", kind.name()));
     end
+
+    // only the first descriptor of a packet carries a flit bound
+    if (d.packet_flits != '0) fail($sformatf("%s packet_flits %0d", kind.name(), d.packet_flits));
   endtask
 
   // the test
@@ -406,8 +497,9 @@ module tb_recov_smoke;
     hfh_recov_cmd_t   query;
     hfh_recov_cmd_t   lost;
     hfh_flit_t        flit;
-    byte unsigned     packet[$];
+    byte unsigned     packet     [$];
     hfh_recov_event_t ev;
+    longint unsigned  begin_time;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -520,11 +612,17 @@ module tb_recov_smoke;
     settle();
     if (counted("error") != 1) fail("short frame not counted as RESPONSE_ERROR");
     if (descs[ChannelLane].size() != 3) fail("messages before the cut were not released");
-    if (!descs[ChannelLane][2].aborted || !descs[ChannelLane][2].port[0]) begin
+    expect_packet(ChannelLane, Channel, 400, 2, 4, 0, 6, 1'b0, KIND_MESSAGE, header_time, 1'b0);
+    if (descs[ChannelLane][0].kind != KIND_NONE || !descs[ChannelLane][0].aborted
+        || descs[ChannelLane][0].length != '0 || !descs[ChannelLane][0].port[0]) begin
       fail("the cut packet did not end with an aborted descriptor carrying LAST");
     end
+    if (descs[ChannelLane][0].channel != ChannelW'(Channel) || descs[ChannelLane][0].line != LINE_R
+        || descs[ChannelLane][0].packet_flits != '0) begin
+      fail("aborted descriptor channel, line or packet_flits");
+    end
     descs[ChannelLane].delete();
-    beats[ChannelLane].delete();
+    if (beats[ChannelLane].size() != 0) fail("beats of the cut message reached the lane");
     wait_cmd(ChannelLane, RECOV_QUERY, query);
     answer(ChannelLane, query, 1'b0, 1'b0, 0, 0);
     settle();
@@ -555,21 +653,20 @@ module tb_recov_smoke;
     check_request(flit, SnapChannel, 0, 8, 1, 600, 605, FullCredit - 48);
     mold_packet(SnapChannel, 590, 2, packet);
     send_frame(8'hA1, 0, 8, 8'h02, 620, packet);
+    begin_time = header_time;
     mold_packet(SnapChannel, 592, 2, packet);
     send_frame(8'hA1, 0, 8, 8'h05, 620, packet);
     settle();
     if (descs[SnapLane].size() != 6)
       fail($sformatf("snapshot gave %0d descriptors", descs[SnapLane].size()));
-    if (descs[SnapLane][0].kind != KIND_SNAP_BEGIN || descs[SnapLane][0].position != 620) begin
-      fail("no SNAP_BEGIN at q ahead of the snapshot");
-    end
-    void'(descs[SnapLane].pop_front());
-    if (descs[SnapLane][4].kind != KIND_SNAP_END || descs[SnapLane][4].position != 620
-        || !descs[SnapLane][4].port[0]) begin
-      fail("no SNAP_END at q carrying LAST after the snapshot");
-    end
-    descs[SnapLane].delete(4);
-    expect_messages(SnapLane, SnapChannel, 590, 4, 0, 8, 1'b0, KIND_SNAP_MESSAGE);
+    if (beats[SnapLane].size() != 4)
+      fail($sformatf("snapshot gave %0d beats", beats[SnapLane].size()));
+    expect_marker(SnapLane, KIND_SNAP_BEGIN, SnapChannel, 620, 0, 8, 1'b0);
+    expect_packet(SnapLane, SnapChannel, 590, 2, 2, 0, 8, 1'b0, KIND_SNAP_MESSAGE, begin_time,
+                  1'b0);
+    expect_packet(SnapLane, SnapChannel, 592, 2, 2, 0, 8, 1'b0, KIND_SNAP_MESSAGE, header_time,
+                  1'b1);
+    expect_marker(SnapLane, KIND_SNAP_END, SnapChannel, 620, 0, 8, 1'b1);
     wait_cmd(SnapLane, RECOV_QUERY, query);
     answer(SnapLane, query, 1'b0, 1'b0, 0, 0);
     settle();

@@ -71,7 +71,7 @@ make lint test elab
 | mutants-ci | runs the rows of the units listed in dv/mutants/units_ready.txt |
 | model | runs the protocol models in dv/model (outside CI) |
 | counterexample | replays the recorded counterexamples of the protocol models |
-| synth | synthesizes and times every unit top of rtl/hfh_full.f with the OpenROAD flow on ASAP7 (outside CI) |
+| synth | synthesizes and times every top of rtl/hfh_full.f, which is the whole block hfh alone, with the OpenROAD flow on ASAP7 (outside CI) |
 | synth-unit | the same for one module, `UNIT=<module>` |
 | synth-check | checks the macro tiling of the RAM wrappers against models of the macros |
 | clean | removes build/ |
@@ -108,7 +108,7 @@ Missed targets and open design points:
 - Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 343, max 678 over 4 rings). A probe bound to hfh_delivery in a scratch build (not committed) showed that the same records take p99.9 121 and max 162 cycles from the lane input to the AW issue at 16 rings, waiting in the hfh_fanout queues for hfh_sched, and p99.9 11 at 4 rings, so most of the tail is spent before hfh_delivery. Where it is spent upstream has not been traced. The delivery path alone (delivery_perf) keeps p99.9 at 13 cycles over 4 rings and reaches 23 cycles over 16 rings against the 19 of its budget rows.
 - Isolation: top_isolation grows the p99.9 latency of the unaffected channel and ring pairs from 374 to 386 cycles (12 against 8) with one channel holding a 20,000-message gap and one ring stopped; no other pair drops anything. With the gap alone it is 387 and with the stopped ring alone 374 (scratch runs of the same test), so the growth follows the held messages of the gap channel.
 - Sustained write rate: 64 outstanding four-beat bursts at 1 us write latency give 51.12 bytes per cycle (130.9 Gb/s) against 131 Gb/s when the host accepts 64 bursts (delivery_perf). No cycle is lost at write slot reuse. The shortfall is the 12 writebacks in the measuring window, each holding one of the host's 64 slots for a 320-cycle turn, because the threshold rule publishes again at every crossing until the host reads. The fairness fix lowers the rate of 300-byte records at full load on 16 rings from 57.0 to 51.9 bytes per cycle, because a ring's run in its turn is limited by its own staging blocks.
-- Timing before placement at 320 MHz (make synth-unit, each unit alone with its ports given half the period): hfh_seq misses by 2,328 ps in its classify stage (known_c_q through classify into quota_valid_o and the follow-up queue, 84 to 110 logic levels), which needs a split of the stage; hfh_gap misses by 873 ps on the flush stop (gap_cmd_valid_i to the drain pick); hfh_regs misses by 371 ps; hfh_buf at the pnr size misses by 1,638 ps on the same-cycle quota answer (quota_i to quota_grant_o, an input-to-output path that the default split of the period cannot meet) and by 936 ps inside the unit with the budget of doc/architecture.rst (hfh_buf) applied to its ports. The figures of hfh_gap and hfh_seq were taken before their last changes. A whole-block `make synth` at full size was killed for lack of memory after 61 minutes at 6.3 GB, still before cell mapping, while other builds shared the machine.
+- Timing before placement at 320 MHz (make synth-unit, each unit alone with its ports given half the period): hfh_seq misses by 2,328 ps in its classify stage (known_c_q through classify into quota_valid_o and the follow-up queue, 84 to 110 logic levels), which needs a split of the stage; hfh_gap misses by 873 ps on the flush stop (gap_cmd_valid_i to the drain pick); hfh_fanout misses by 783 ps at 2,850 endpoints, all but two of them between flops (worst from a lane's decide_sop_q to a queue's next_bytes_o, 49 logic levels), in its first timing run; hfh_regs misses by 371 ps; hfh_buf at the pnr size misses by 1,638 ps on the same-cycle quota answer (quota_i to quota_grant_o, an input-to-output path that the default split of the period cannot meet) and by 936 ps inside the unit with the budget of doc/architecture.rst (hfh_buf) applied to its ports. The figures of hfh_gap and hfh_seq were taken before their last changes. A whole-block `make synth` at full size was killed for lack of memory after 61 minutes at 6.3 GB, still before cell mapping, while other builds shared the machine.
 - The bank supply rule of hfh_buf refuses a hold, within its reservation too, when the free cells outside the fullest bank do not cover every granted and unwritten cell of both lanes. When nothing is read, the bank choice ties on write-queue length, so near the total the free cells can gather in one bank and only one lane at a time is granted.
 - hfh_recov: a request takes every buffer unit its lane can give, so at most two requests per lane are outstanding (in recov_server_faults a gap waited 16,500 cycles for its request); responses of messages under 24 bytes can fill a lane buffer and end the frame as RESPONSE_OVERRUN; a frame dropped for its session still takes its bytes from the credit; an empty response frame flagged LAST waits for its timeout; after RECOV_LOST a context stays allocated until the lost gap reaches the head; the 32 buffer units kept for frames in flight are argued from frame 4's pipeline and checked by assertions, not proven.
 - The lagging-line rule (doc/protocol.rst, rule 13) is model-checked, but its exception for a down partner line is outside the model and adopts whichever session arrives first.
@@ -123,7 +123,7 @@ Missed targets and open design points:
 - hfh_frame delays a payload beat by 4 to 6 cycles depending on how the payload falls across beats, so first arrival between two copies completing within two cycles of each other is decided inside the block and not by the MAC cycle alone. hfh_frame busy_o, and so COMMIT.PENDING, can stay high across packets while messages under 16 bytes keep its input buffer backed up.
 - The largest record a ring takes is half its size less 32 bytes, and a packet whose flit bound exceeds it is dropped whole, so a 4 KiB ring drops packets of more than 31 flits.
 - The testbench: the harness's wait for a quiet block can return before a short late burst is written when the last AW was long ago (the overload tests wait on the MACs instead); a relaxed ring accepts expected records still missing at the final check, so a test must send a later packet to catch a ring that stops; top_reset does not run a MAC reset alone or a recovery source reset alone, because the MAC model cannot cut a frame.
-- Mutants: M16 of hfh_gap survives gap and gap_smoke, M23 to M25 of hfh_seq survive seq_judge (it sends no line R items, so the snapshot paths of hfh_seq are not reached by a unit test), and M28 of hfh_recov survives recov_smoke, so hfh_gap, hfh_seq and hfh_recov are not in dv/mutants/units_ready.txt. hfh_buf has no rows yet, because buf does not pass. M06 (hfh_frame) and M19 (hfh_regs) are waived with their reasons in the table, argued from the code; both waivers allowed are used. M15 (hfh_sched) and M10 (hfh_fanout) are proven equivalent with Yosys, M10 under the specification's rule that the next head's bytes are unknown while no head is valid.
+- Mutants: M16 of hfh_gap survives gap and gap_smoke, M23 and M25 of hfh_seq survive seq_judge (it sends no line R items, so the snapshot paths of hfh_seq are reached only at the top level, where recov_snapshot kills M24), so hfh_gap and hfh_seq are not in dv/mutants/units_ready.txt. hfh_buf has no rows yet, because buf does not pass. M06 (hfh_frame) and M19 (hfh_regs) are waived with their reasons in the table, argued from the code; both waivers allowed are used. M15 (hfh_sched) and M10 (hfh_fanout) are proven equivalent with Yosys, M10 under the specification's rule that the next head's bytes are unknown while no head is valid.
 - `.ci/run` takes over half an hour on this machine, over the ten-minute aim, because the shared top-level build with every test module takes about 15 minutes and top_recovery, top_isolation and top_latency each simulate for several minutes.
 - rtl/hfh.sv gates the AXI valid and ready outputs and irq_o with the reset, because unit flops held in reset from time zero take their reset value only at the first edge.
 
@@ -144,7 +144,7 @@ Every figure below is from seed 1 unless it says otherwise.
 | back-to-back frames at line rate on both lines of a pair | no drop | 240 frames of about 1,500 bytes per line with no drop (top_back_to_back) | test |
 | end to end, one port, one channel, one ring | every record as the model predicts | 1,519 records compared byte for byte with two wraps (top_smoke) | test |
 | protocol models | every state explored, no error, within 300 s each | recovery 638,757 states in 134 s, pipeline 631,135 states in 275 s, on a loaded machine | model |
-| mutants killed | 30 of 30, at most two waived | 27 rows drawn for 9 units. In mutants-ci (hfh_rx_parse, hfh_frame, hfh_regs, hfh_sched, hfh_fanout, hfh_ring) 14 killed, M10 and M15 proven equivalent, M06 and M19 waived. Outside it M17, M18, M26 and M27 are killed, and M16 (hfh_gap), M23 to M25 (hfh_seq) and M28 (hfh_recov) survive | mutants-ci, mutants |
+| mutants killed | 30 of 30, at most two waived | 27 rows drawn for 9 units. In mutants-ci (hfh_rx_parse, hfh_frame, hfh_regs, hfh_sched, hfh_fanout, hfh_ring, hfh_recov) 17 killed, M10 and M15 proven equivalent, M06 and M19 waived. Outside it M17 and M18 are killed by gap and M24 by recov_snapshot, and M16 (hfh_gap), M23 and M25 (hfh_seq) survive | mutants-ci, mutants |
 | line and branch coverage | 90% | not measured (make coverage does not exist yet) | coverage |
-| timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | worst setup slack hfh_recov +345 ps, hfh_ring +45 ps, hfh_sched +1 ps, FANOUT_FIGURE; hfh_regs -371 ps, hfh_gap -873 ps, hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps. hfh_rx_parse (+1,302 ps) and hfh_frame (+487 ps) are from before their last changes. hfh_gap and hfh_seq were timed before their last changes. The whole block did not finish (see Known issues) | synth-unit, synth |
+| timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | worst setup slack hfh_recov +345 ps, hfh_ring +45 ps, hfh_sched +1 ps; hfh_fanout -783 ps, hfh_regs -371 ps, hfh_gap -873 ps, hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps. hfh_rx_parse (+1,302 ps) and hfh_frame (+487 ps) are from before their last changes. hfh_gap and hfh_seq were timed before their last changes. The whole block did not finish (see Known issues) | synth-unit, synth |
 | reduced-size layout, ASAP7 | routed, no DRC violation, no negative setup or hold slack | not run (make pnr does not exist yet) | pnr |
