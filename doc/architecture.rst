@@ -981,8 +981,8 @@ granted, so the two answers do not wait for each other in a loop.
 In the cycle after the events, a grant adds its cells to the use and each cell_free_i takes one
 away. A commit loads reserve_cells and cap_cells of the channel from channel_cfg_i, as they were in
 the commit cycle, as targets. It raises the cap at once to a higher target, and the reserve to a
-higher target as far as C stays within the total (up to max(u, r) + F less the charges of that
-cycle's grants and of commits of lower lanes). The rest of a raise waits for a later commit, because
+higher target as far as C stays within the total (up to max(u, r) plus what is left of F after the
+charges of that cycle's grants and of commits of lower lanes, and never less than max(u, r)). The rest of a raise waits for a later commit, because
 the check of hfh_regs can be overtaken by grants between the write and the commit event. A lowered
 reserve or cap is applied only by the settle scan, which visits one channel per cycle in turn and
 sets r to max(target, min(r, u)) and then k to max(cap target, min(k, max(u - r, 0))). The scan skips

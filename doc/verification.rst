@@ -125,7 +125,7 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the recov_ tests a
    * - gap_runs
      - holds with each placement, commits of each piece kind, drains with appends in the cycle the list runs empty, DRAINED positions, the drain pause started, cleared and at its 2,048-cycle limit, timers within 160 cycles of their tick, discards
    * - buf
-     - hfh_buf against a model written from the quota rule of the architecture specification (grants from registered values, the previous cycle's charges and the lower lane's request, events applied a cycle later, the bank supply check with its idle case, the settle scan one channel per cycle), comparing every grant, the committed count and the use of every channel in every cycle: the pool filled to the total and the last cell asked by both lanes, a reset with 16,362 cells held and the whole pool handed out again, a raise clipped at the total less the committed count and granted within it, a lowered reservation released by the scan, both lanes writing and reading every cycle, lane 1 reading lane 0's bank whenever it can, and six rounds of random holds, commits, joins, reads and frees near the total, with every link and cell checked against what was written and no cell handed out while it is held. The scan's starting channel is not specified, so the test finds it from the first lowering after each reset
+     - hfh_buf against a model written from the quota rule of the architecture specification (grants from registered values, the previous cycle's charges and the lower lane's request, events applied a cycle later, the bank supply check with its idle case, the settle scan one channel per cycle), comparing every grant, the committed count and the use of every channel in every cycle: the pool filled to the total and the last cell asked by both lanes, a reset with 16,362 cells held and the whole pool handed out again, a raise clipped at the total less the committed count and granted within it, a lowered reservation released by the scan, both lanes writing and reading every cycle, lane 1 reading only beside a read of lane 0, from lane 0's bank when it can, and six rounds of random holds, commits, joins, reads and frees near the total, with every link and cell checked against what was written and no cell handed out while it is held. The scan's starting channel is not specified, so the test finds it from the first lowering after each reset
    * - gap
      - hfh_gap over hfh_buf at its ports against a model of the placement rules: a GAP_COMMIT with PLACE_DRAIN, a PLACE_DRAIN hold and a GAP_DRAIN each opening an empty drain list with their position and epoch (epochs 0, 1, 77 and 255), drained fields, data and DRAINED positions, then channel flushes (GAP_DISCARD with all) while the drain lists, runs and provisional runs of three other channels of the lane are long and their holds, PLACE_FREE commits and drains follow the flush at once, checking that nothing of the flushed channel drains beyond the four flits of the output queue and that every channel's use in hfh_buf returns to what the model holds
    * - recov_contexts

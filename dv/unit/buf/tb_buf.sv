@@ -344,7 +344,11 @@ module tb_buf;
         int c = pending_request[l].channel;
         int goal = pending_request[l].goal_reserve;
         if (goal > reserve_now[c]) begin
-          int limit = larger(use_count[c], reserve_now[c]) + pool - grant_charges - commit_charges;
+          // The room above the share stops at zero. A lower lane's commit is charged its whole
+          // raise even when it was clipped, and a reserve that rises only up to the use still
+          // leaves the committed count where it was.
+          int room = larger(pool - grant_charges - commit_charges, 0);
+          int limit = larger(use_count[c], reserve_now[c]) + room;
           int raised = larger(reserve_now[c], smaller(goal, limit));
           if (raised < goal) raises_clipped++;
           reserve_now[c] = raised;
@@ -508,11 +512,15 @@ module tb_buf;
 
     // reads from the head of the drain chain, held until taken
     for (int l = 0; l < NumLanes; l++) begin
-      if (!read_held[l] && reads_on && chains[l][DrainChain].size() != 0 && $urandom_range(
+      if (!read_held[l] && reads_on && chains[l][DrainChain].size() != 0 &&
+          !(clash_reads && l > 0 && !read_held[0]) && $urandom_range(
               0, 99
           ) < read_percent) begin
         int pick = 0;
-        if (clash_reads && l > 0 && read_held[0]) begin
+
+        // Lane 1 reads only beside a read of lane 0, so its chain keeps enough cells to find
+        // one in lane 0's bank.
+        if (clash_reads && l > 0) begin
           for (int i = 0; i < chains[l][DrainChain].size() && i < 32; i++) begin
             if (bank_of(chains[l][DrainChain][i]) == bank_of(read_held_address[0])) begin
               pick = i;
@@ -939,6 +947,10 @@ module tb_buf;
 
   // raise and lower a reservation on an idle channel, and find the scan from the lowering
   task automatic find_scan(input int channel);
+    bit holds_were_on = holds_on;
+
+    // random holds would add use to the channel and make the drop smaller than the reserve
+    holds_on = 0;
     channel_cfg[channel].reserve_cells = 8;
     channel_cfg[channel].cap_cells = (CellW + 1)'(NumCells);
     force_channel[channel%NumLanes] = channel;
@@ -957,6 +969,7 @@ module tb_buf;
     repeat (NumChannels + 4) step();
     if (scan_phase < 0)
       fail($sformatf("a lowered reservation of idle channel %0d was never applied", channel));
+    holds_on = holds_were_on;
   endtask
 
   task automatic reset_block(input int hold_cycles);

@@ -37,7 +37,7 @@ The top level hfh is built with every unit and runs end to end: a message travel
 | hfh_rx_parse | rx_parse, rx_parse_smoke | pass |
 | hfh_frame | frame, frame_smoke | pass |
 | hfh_seq | seq_judge, seq_session, seq_smoke | pass |
-| hfh_gap, hfh_buf | gap, gap_smoke, buf_smoke, buf | gap, gap_smoke and buf_smoke pass, buf is listed as known failing |
+| hfh_gap, hfh_buf | gap, gap_smoke, buf_smoke, buf | pass |
 | hfh_recov | recov_smoke | pass |
 | hfh_regs | regs_smoke | pass |
 | hfh_fanout | fanout, fanout_smoke | pass |
@@ -100,7 +100,6 @@ Features not complete:
 
 Failing tests, listed in dv/known_failing.txt (they run in `make test` and do not fail it):
 
-- buf: in random traffic the committed count of hfh_buf is one above the testbench's model (16,373 against 16,372 at seed 1, cycle 136,286) with no quota request in the ten cycles before, so a free or the settle scan differs. It is not yet narrowed between the model and the design.
 - delivery_perf, top_latency and top_isolation: the misses below.
 
 Missed targets and open design points:
@@ -123,7 +122,7 @@ Missed targets and open design points:
 - hfh_frame delays a payload beat by 4 to 6 cycles depending on how the payload falls across beats, so first arrival between two copies completing within two cycles of each other is decided inside the block and not by the MAC cycle alone. hfh_frame busy_o, and so COMMIT.PENDING, can stay high across packets while messages under 16 bytes keep its input buffer backed up.
 - The largest record a ring takes is half its size less 32 bytes, and a packet whose flit bound exceeds it is dropped whole, so a 4 KiB ring drops packets of more than 31 flits.
 - The testbench: the harness's wait for a quiet block can return before a short late burst is written when the last AW was long ago (the overload tests wait on the MACs instead); a relaxed ring accepts expected records still missing at the final check, so a test must send a later packet to catch a ring that stops; top_reset does not run a MAC reset alone or a recovery source reset alone, because the MAC model cannot cut a frame.
-- Mutants: M16 of hfh_gap survives gap and gap_smoke, M23 of hfh_seq (a snapshot path, which seq_judge does not reach because it sends no line R items, while recov_snapshot at the top level kills M24) and M25 (a packet close inside a gap, not traced) survive seq_judge, so hfh_gap and hfh_seq are not in dv/mutants/units_ready.txt. hfh_buf has no rows yet, because buf does not pass. M06 (hfh_frame) and M19 (hfh_regs) are waived with their reasons in the table, argued from the code; both waivers allowed are used. M15 (hfh_sched) and M10 (hfh_fanout) are proven equivalent with Yosys, M10 under the specification's rule that the next head's bytes are unknown while no head is valid.
+- Mutants: M16 of hfh_gap survives gap and gap_smoke, M23 of hfh_seq (a snapshot path, which seq_judge does not reach because it sends no line R items, while recov_snapshot at the top level kills M24) and M25 (a packet close inside a gap, not traced) survive seq_judge, and M31 of hfh_buf (which lane loses a read conflict in each turn) survives buf, so hfh_gap, hfh_seq and hfh_buf are not in dv/mutants/units_ready.txt. M30 is taken as equivalent from the widths of its constant, without a tool proof. M06 (hfh_frame) and M19 (hfh_regs) are waived with their reasons in the table, argued from the code; both waivers allowed are used. M15 (hfh_sched) and M10 (hfh_fanout) are proven equivalent with Yosys, M10 under the specification's rule that the next head's bytes are unknown while no head is valid.
 - `.ci/run` takes over half an hour on this machine, over the ten-minute aim, because the shared top-level build with every test module takes about 15 minutes and top_recovery, top_isolation and top_latency each simulate for several minutes.
 - rtl/hfh.sv gates the AXI valid and ready outputs and irq_o with the reset, because unit flops held in reset from time zero take their reset value only at the first edge.
 
@@ -144,7 +143,7 @@ Every figure below is from seed 1 unless it says otherwise.
 | back-to-back frames at line rate on both lines of a pair | no drop | 240 frames of about 1,500 bytes per line with no drop (top_back_to_back) | test |
 | end to end, one port, one channel, one ring | every record as the model predicts | 1,519 records compared byte for byte with two wraps (top_smoke) | test |
 | protocol models | every state explored, no error, within 300 s each | recovery 638,757 states in 134 s, pipeline 631,135 states in 275 s, on a loaded machine | model |
-| mutants killed | 30 of 30, at most two waived | 27 rows drawn for 9 units. In mutants-ci (hfh_rx_parse, hfh_frame, hfh_regs, hfh_sched, hfh_fanout, hfh_ring, hfh_recov) 17 killed, M10 and M15 proven equivalent, M06 and M19 waived. Outside it M17 and M18 are killed by gap and M24 by recov_snapshot, and M16 (hfh_gap), M23 and M25 (hfh_seq) survive | mutants-ci, mutants |
+| mutants killed | 30 of 30, at most two waived | 30 rows drawn for 10 units. In mutants-ci (hfh_rx_parse, hfh_frame, hfh_regs, hfh_sched, hfh_fanout, hfh_ring, hfh_recov) 17 killed, M10 and M15 proven equivalent, M06 and M19 waived. Outside it M17 and M18 are killed by gap, M24 by recov_snapshot and M29 by buf, M30 is equivalent, and M16 (hfh_gap), M23 and M25 (hfh_seq) and M31 (hfh_buf) survive | mutants-ci, mutants |
 | line and branch coverage | 90% | not measured (make coverage does not exist yet) | coverage |
 | timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | worst setup slack hfh_recov +345 ps, hfh_ring +45 ps, hfh_sched +1 ps; hfh_fanout -783 ps, hfh_regs -371 ps, hfh_gap -873 ps, hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps. hfh_rx_parse (+1,302 ps) and hfh_frame (+487 ps) are from before their last changes. hfh_gap and hfh_seq were timed before their last changes. The whole block did not finish (see Known issues) | synth-unit, synth |
 | reduced-size layout, ASAP7 | routed, no DRC violation, no negative setup or hold slack | not run (make pnr does not exist yet) | pnr |
