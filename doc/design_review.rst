@@ -40,7 +40,7 @@ specification that state it.
      - The master-link budget counted message bytes, but a 24-byte message makes a 48-byte record, so four rings subscribed to one line of minimum messages need about 172 Gb/s against 131 Gb/s.
      - high
      - Guarantees are stated in record bytes, delivery sheds load per ring with exact GAP records, and hfh_regs refuses rates beyond the sustained rate (Budgets).
-     - sched, top_overload (listed as known failing, because sequencing refuses and loses the overloaded channel)
+     - sched, top_overload
    * - D6
      - A moved to a new session while B still sent the old one, so each B message looked like another change, and the changes back and forth delivered messages twice.
      - high
@@ -50,7 +50,7 @@ specification that state it.
      - With the pool held by other channels, a raised reservation granted holds for which no cell was free.
      - high
      - The quota unit keeps the committed count and grants above a reservation only within it, and a raise is accepted only up to the total less that count (hfh_buf).
-     - buf, where a raise into a full pool and one into a pool in use are clipped at the total less the committed count and a hold within the raised reservation is then granted (the test is listed as known failing for a later phase), gap_exhaust and top_quota_change
+     - buf, where a raise into a full pool and one into a pool in use are clipped at the total less the committed count and a hold within the raised reservation is then granted, gap_exhaust and top_quota_change
    * - D8
      - A reset after an AW and two of four W beats left the interconnect expecting two beats and holding responses, which then completed and retired new bursts.
      - high
@@ -65,7 +65,7 @@ specification that state it.
      - With both lines delivering the same large frames back to back, a lane saw 1.23 events per cycle and the last message of a 1,500-byte frame waited 22 to 31 cycles.
      - high
      - The arbiter drops duplicates below its copy of E without a slot, and the frame FIFOs absorb back-to-back bursts at a cost in latency (Lane arbitration, Budgets).
-     - frame, top_back_to_back (listed as known failing, for an OVERRUN at the guaranteed rate and a late synchronization)
+     - frame, top_back_to_back
    * - D11
      - With one burst per 48-byte record at 80% load, 64 slots were used up in 107 cycles while the first response came at cycle 320, so records waited up to 213 cycles for their AW.
      - high
@@ -75,7 +75,7 @@ specification that state it.
      - Holds and drains on both lanes needed eight link RAM accesses per cycle from a two-port macro.
      - high
      - The links are banked beside the cells with a write queue per bank, and each bank keeps its free cells in an index FIFO (hfh_buf).
-     - buf, where both lanes write and read every cycle (191 bank conflicts in 20,000 cycles at seed 1) and a reset with 16,362 cells held is followed by the whole pool handed out again (the test is listed as known failing for a later phase), and top_reset_cells, where a block reset in mid-traffic leaves COMMITTED_CELLS, every CELLS_USED and REFUSED at 0 and four channels then fill exactly 16,384 cells
+     - buf, where both lanes write and read every cycle (201 bank conflicts in 20,000 cycles at full rate and 1,908 in 10,000 cycles of same-bank reads at seed 1) and a reset with 16,362 cells held is followed by the whole pool handed out again, and top_reset_cells, where a block reset in mid-traffic leaves COMMITTED_CELLS, every CELLS_USED and REFUSED at 0 and four channels then fill exactly 16,384 cells
    * - F1
      - A bit error in the session id or sequence number of a frame whose first messages were already released switched the channel to a false session or opened a gap to a false position, after which every real message was dropped.
      - high
@@ -95,7 +95,7 @@ specification that state it.
      - Two overloaded rings always held urgent GAP records, and because the urgent class is served first the other 14 rings fell below their guaranteed minimums.
      - high
      - A token bucket per ring limits urgent service, urgent bytes are charged to the deficit, and the urgent rates count in the rate rule (hfh_sched).
-     - sched, top_urgent_overload (listed as known failing, for the same loss as top_overload)
+     - sched, top_urgent_overload
    * - F5
      - A tail gap kept growing after its context stored its range, and the responses filled only that range until the retries ran out, so the rest was marked lost without ever being requested.
      - high
