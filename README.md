@@ -123,7 +123,7 @@ Missed targets and open design points:
 - The largest record a ring takes is half its size less 32 bytes, and a packet whose flit bound exceeds it is dropped whole, so a 4 KiB ring drops packets of more than 31 flits.
 - The testbench: the harness's wait for a quiet block can return before a short late burst is written when the last AW was long ago (the overload tests wait on the MACs instead); a relaxed ring accepts expected records still missing at the final check, so a test must send a later packet to catch a ring that stops; top_reset does not run a MAC reset alone or a recovery source reset alone, because the MAC model cannot cut a frame.
 - Mutants: M16 of hfh_gap survives gap and gap_smoke, M23 of hfh_seq (a snapshot path, which seq_judge does not reach because it sends no line R items, while recov_snapshot at the top level kills M24) and M25 (a packet close inside a gap, not traced) survive seq_judge, and M31 of hfh_buf (which lane loses a read conflict in each turn) survives buf, so hfh_gap, hfh_seq and hfh_buf are not in dv/mutants/units_ready.txt. M30 is taken as equivalent from the widths of its constant, without a tool proof. M06 (hfh_frame) and M19 (hfh_regs) are waived with their reasons in the table, argued from the code; both waivers allowed are used. M15 (hfh_sched) and M10 (hfh_fanout) are proven equivalent with Yosys, M10 under the specification's rule that the next head's bytes are unknown while no head is valid.
-- `.ci/run` took 27 minutes on a fresh clone on this machine's 8 cores, over the ten-minute aim, because the shared top-level build with every test module takes about 15 minutes and top_recovery, top_isolation and top_latency each simulate for several minutes.
+- `.ci/run` took 18 minutes on a fresh clone on this machine's 8 cores with nothing else running (27 minutes in an earlier run beside other builds), over the ten-minute aim, because the shared top-level build with every test module takes about 15 minutes and top_recovery, top_isolation and top_latency each simulate for several minutes.
 - rtl/hfh.sv gates the AXI valid and ready outputs and irq_o with the reset, because unit flops held in reset from time zero take their reset value only at the first edge.
 
 ## Measured results
