@@ -220,6 +220,15 @@ module hfh_buf_quota #(
   // The supply counts the free cells outside the bank with the most free cells, less every cell
   // granted and not yet written. It only falls by grants, so the register of the previous cycle
   // less the cells granted since is a safe bound.
+  logic [SumW:0] supply_d;
+
+  always_comb begin
+    supply_d = (SumW + 1)'(spread_i) - {1'b0, grant_cells_q};
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      supply_d = supply_d - {1'b0, outstanding_q[l]};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -227,14 +236,11 @@ module hfh_buf_quota #(
       end
       supply_q <= (SumW + 1)'(CFG.num_cells - CFG.num_cells / CFG.num_banks);
     end else begin
-      logic [SumW:0] supply;
-      supply = (SumW + 1)'(spread_i) - {1'b0, grant_cells_q};
       for (int unsigned l = 0; l < NumLanes; l++) begin
         outstanding_q[l] <= outstanding_q[l] + (pending_q[l].grant ? SumW'(pending_q[l].cells) : '0) -
             SumW'(write_valid_i[l]);
-        supply = supply - {1'b0, outstanding_q[l]};
       end
-      supply_q <= supply;
+      supply_q <= supply_d;
     end
   end
 
@@ -492,18 +498,9 @@ module hfh_buf_quota #(
   ) |-> committed_now <= committed_before + charges_before);
 
   // with this invariant two banks hold free cells whenever both lanes still have cells to write
-  logic [SumW:0] supply_now;
-
-  always_comb begin
-    supply_now = (SumW + 1)'(spread_i) - {1'b0, grant_cells_q};
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      supply_now = supply_now - {1'b0, outstanding_q[l]};
-    end
-  end
-
   supply_covers_both_lanes_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !lane_idle[0] && !lane_idle[NumLanes-1] |-> !supply_now[SumW]);
+      !lane_idle[0] && !lane_idle[NumLanes-1] |-> !supply_d[SumW]);
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_write_check
     write_was_granted_a :
