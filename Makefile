@@ -24,6 +24,23 @@ endif
 VERILATE := verilator --binary --timing --assert --x-assign unique --x-initial unique \
   -Wno-fatal -O1
 
+# coverage instrumentation
+# Every test is built with line coverage of rtl/ and the covergroups of dv/cover, so make coverage
+# only merges what make test left. COVERAGE=0 builds without them.
+COVERAGE ?= 1
+COVER_SOURCES := $(sort $(wildcard dv/cover/*_cover.sv))
+COVER_COMMON := $(filter-out $(COVER_SOURCES),$(sort $(wildcard dv/cover/*.sv)))
+COVER_BUILD := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/cover/coverage.vlt \
+  $(COVER_COMMON))
+# dv/cover/NAME_cover.sv is bound into module NAME and joins a build that holds rtl/NAME.sv, because
+# its bind names the packages of that module
+cover_sources = $(if $(filter 1,$(COVERAGE)),$$(for source in $(COVER_SOURCES); do \
+  grep -qxF "rtl/$$(basename $$source _cover.sv).sv" $(1) && echo $$source; done))
+COVER_RUN = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(@D)/coverage.dat)
+
+# each build and run adds a line of wall, user and system seconds to the times file of its folder
+measure = $(if $(wildcard /usr/bin/time),/usr/bin/time -a -o $(@D)/times -f '$(1) %e %U %S')
+
 # slang lists the modules that nothing instantiates, and each of them is checked as a top
 list_tops = sed -n '/^Top level design units:/,/^$$/s/^ \+//p'
 
@@ -37,7 +54,7 @@ elab_script = read_slang -f $(1) --top $(2); hierarchy -check -top $(2); proc; \
   select -assert-none t:\$$*latch* $(LATCH_WAIVED); flatten; check -assert; \
   setundef -anyconst; select -assert-none t:\$$anyconst %co %co t:\$$buf %i %co:+[Y] w:* %i
 
-.PHONY: all lint format format-check test elab mutants mutants-ci model counterexample clean FORCE
+.PHONY: all lint format format-check test elab coverage mutants mutants-ci model counterexample clean FORCE
 
 all: lint test elab
 
@@ -90,9 +107,10 @@ elab-%: rtl/hfh_%.f FORCE
 
 test:
 	@if [ -z "$(TESTS)" ]; then echo "no test found under dv/unit or dv/top" >&2; exit 1; fi
-	@rm -f $(TESTS:%=$(BUILD)/test/%/result)
+	@rm -f $(TESTS:%=$(BUILD)/test/%/result) $(TESTS:%=$(BUILD)/test/%/coverage.dat)
 	@echo "test: $(words $(TESTS)) tests, $(JOBS) jobs"
-	@$(MAKE) --no-print-directory -j$(JOBS) $(TESTS:%=$(BUILD)/test/%/result)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(if $(TOP_TESTS),$(BUILD)/top/status) \
+	  $(TESTS:%=$(BUILD)/test/%/result)
 	@passed=0; failed=0; unexpected=0; \
 	for test in $(TESTS); do \
 	  result=$$(cat $(BUILD)/test/$$test/result); \
@@ -115,18 +133,21 @@ test:
 # result is pass, fail, no-build or time-out, and the test passes only on exit 0 with
 # TEST PASSED as the last line that is not one of the simulator's own "- " lines
 run_test = \
-  timeout -k 10 $(RUN_TIMEOUT) $(1) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-    +seed=$(SEED) $(2) < /dev/null > $(@D)/run.log 2>&1 || status=$$?; \
+  rm -f $(@D)/coverage.dat; \
+  $(call measure,run) timeout -k 10 $(RUN_TIMEOUT) $(1) +verilator+seed+$(SEED) \
+    +verilator+rand+reset+2 +seed=$(SEED) $(COVER_RUN) $(2) < /dev/null > $(@D)/run.log 2>&1 \
+    || status=$$?; \
   last=$$(grep -v '^- ' $(@D)/run.log | tail -n 1 || true); \
   if [ $$status -eq 124 ]; then echo time-out > $@; \
   elif [ $$status -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then echo pass > $@; \
   else echo fail > $@; fi
 
 $(UNIT_TESTS:%=$(BUILD)/test/%/result): $(BUILD)/test/%/result: FORCE
-	@rm -f $@; mkdir -p $(@D)
+	@rm -f $@ $(@D)/times; mkdir -p $(@D)
 	@status=0; \
-	timeout -k 10 $(BUILD_TIMEOUT) $(VERILATE) -j 2 --top-module tb_$* -Mdir $(@D) \
-	  -f dv/unit/$*/files.f > $(@D)/build.log 2>&1 || status=$$?; \
+	$(call measure,build) timeout -k 10 $(BUILD_TIMEOUT) $(VERILATE) -j 2 --top-module tb_$* \
+	  -Mdir $(@D) -f dv/unit/$*/files.f $(COVER_BUILD) $(call cover_sources,dv/unit/$*/files.f) \
+	  > $(@D)/build.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ]; then \
 	  echo no-build > $@; \
 	  exit 0; \
@@ -134,23 +155,46 @@ $(UNIT_TESTS:%=$(BUILD)/test/%/result): $(BUILD)/test/%/result: FORCE
 	$(call run_test,$(@D)/Vtb_$*,)
 
 # tb_top holds every test module of dv/top and starts the one named by +test, and its C++ is
-# compiled on every core because the whole block is the longest build of the suite
+# compiled on every core because the whole block is the longest build of the suite, so make test
+# starts it ahead of the unit tests
 $(BUILD)/top/status: FORCE
-	@rm -f $@; mkdir -p $(@D)
+	@rm -f $@ $(@D)/times; mkdir -p $(@D)
 	@status=0; \
-	timeout -k 10 $(TOP_BUILD_TIMEOUT) $(VERILATE) -j $(JOBS) --top-module tb_top -Mdir $(@D) \
-	  -f dv/top/files.f $(sort $(wildcard dv/top/*/tb_*.sv)) \
-	  > $(@D)/build.log 2>&1 || status=$$?; \
+	$(call measure,build) timeout -k 10 $(TOP_BUILD_TIMEOUT) $(VERILATE) -j $(JOBS) \
+	  --top-module tb_top -Mdir $(@D) -f dv/top/files.f $(sort $(wildcard dv/top/*/tb_*.sv)) \
+	  $(COVER_BUILD) $(call cover_sources,rtl/hfh.f) > $(@D)/build.log 2>&1 || status=$$?; \
 	if [ $$status -eq 0 ]; then echo built > $@; else echo no-build > $@; fi
 
 $(TOP_TESTS:%=$(BUILD)/test/%/result): $(BUILD)/test/%/result: $(BUILD)/top/status FORCE
-	@rm -f $@; mkdir -p $(@D)
+	@rm -f $@ $(@D)/times; mkdir -p $(@D)
 	@status=0; \
 	if [ "$$(cat $(BUILD)/top/status)" != built ]; then \
 	  echo no-build > $@; \
 	  exit 0; \
 	fi; \
 	$(call run_test,$(BUILD)/top/Vtb_top,+test=$*)
+
+# coverage
+
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	@missing=0; data=; \
+	for test in $(TESTS); do \
+	  if [ ! -f $(BUILD)/test/$$test/result ]; then \
+	    echo "coverage: $$test has no result, so make test must run first" >&2; missing=1; \
+	  elif [ -f $(BUILD)/test/$$test/coverage.dat ]; then \
+	    data="$$data $(BUILD)/test/$$test/coverage.dat"; \
+	  elif [ "$$(cat $(BUILD)/test/$$test/result)" = pass ]; then \
+	    echo "coverage: $$test passed but left no coverage data" >&2; missing=1; \
+	  else \
+	    echo "$$test $$(cat $(BUILD)/test/$$test/result)"; \
+	  fi; \
+	done > $(BUILD)/coverage/without_data.txt; \
+	[ $$missing -eq 0 ]; \
+	verilator_coverage --write $(BUILD)/coverage/merged.dat $$data
+	@perl dv/cover/report.pl --data $(BUILD)/coverage/merged.dat \
+	  --exclusions dv/coverage_exclusions.txt --without $(BUILD)/coverage/without_data.txt \
+	  --target 90 $(COVER_SOURCES) | tee $(BUILD)/coverage/report.txt
 
 # mutants
 

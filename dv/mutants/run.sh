@@ -94,18 +94,26 @@ if [ "$waived" -gt 2 ]; then
 fi
 
 # every catching test must pass on the unchanged design first
+# MUTANTS_BASELINE names a build folder in which make test has just run on this same tree, and its
+# results are taken instead of building every catching test a second time
 tests=$(for id in "${ids[@]}"; do row_of "$id" | cut -f 9; done | sort -u)
-baseline=build/mutants/baseline
-make --no-print-directory -j"$jobs" BUILD=$baseline \
-  $(for test in $tests; do echo "$baseline/test/$test/result"; done)
+baseline=${MUTANTS_BASELINE:-build/mutants/baseline}
+if [ -z "${MUTANTS_BASELINE:-}" ]; then
+  make --no-print-directory -j"$jobs" BUILD=$baseline \
+    $(for test in $tests; do echo "$baseline/test/$test/result"; done)
+fi
 for test in $tests; do
-  if [ "$(cat $baseline/test/$test/result)" != pass ]; then
+  if [ "$(cat "$baseline/test/$test/result" 2> /dev/null)" != pass ]; then
     echo "mutants: catching test $test does not pass on the design itself, see $baseline/test/$test" >&2
     exit 1
   fi
 done
 
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -n 1 bash "$0" --row || true
+# rows caught by a top-level test build the whole block, so they start first
+for id in "${ids[@]}"; do
+  test=$(row_of "$id" | cut -f 9)
+  if [ -d "dv/top/$test" ]; then echo "0 $id"; else echo "1 $id"; fi
+done | sort -s -k 1,1 | cut -d ' ' -f 2 | xargs -P "$jobs" -n 1 bash "$0" --row || true
 
 killed=0
 survived=0
