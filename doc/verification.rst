@@ -332,34 +332,51 @@ source reset alone are not written, and the first-cycle accesses follow the bloc
 Cover points
 ------------
 
-Cover points are SystemVerilog cover properties or covergroups in the RTL's assertion sections and
-the testbench. Verilator's coverage data is read from its files, because get_coverage() returns 0
-there.
+Cover points are covergroups with plain crosses in checker modules under dv/cover, never in the
+RTL. The file dv/cover/NAME_cover.sv is bound into module NAME and reads its internal signals, and
+the Makefile compiles it into every test build that contains rtl/NAME.sv. Verilator's
+get_coverage() returns 0, so the bin counts are read from the coverage data files by make coverage.
 
-============================================================  ============  ==================================
-Cover point                                                   Where         Expected from
-============================================================  ============  ==================================
-each classification row, per line A, B and R                  hfh_seq       seq_judge, top_ab_split
-each commit piece kind, fifth-slot refusal                    hfh_seq       seq_judge
-provisional abort with a pending session, sync and extension  hfh_seq       seq_judge, top_corrupt_frame
-hold ended by the other line, the timer, line down            hfh_seq       seq_session
-append in the cycle the drain list runs empty                 hfh_gap       gap_runs, top_drain_append
-drain pause started, cleared, at its limit                    hfh_gap       gap_runs, top_drain_pause
-quota refusal at reserve plus cap and at the total            hfh_buf       buf, top_quota_change
-both lanes reading one bank, write queue bypass               hfh_buf       buf
-pending slot with every context busy                          hfh_recov     recov_contexts
-each retry table row, snapshot wait, continue                 hfh_recov     recov_contexts, top_growing_gap
-response dropped for each header reason                       hfh_recov     recov_contexts
-GAP record after a ring drop, packet and snapshot drop        hfh_fanout    fanout, top_overload
-backlog set and cleared                                       hfh_fanout    fanout
-grant in each class, urgent bucket empty with urgent queued   hfh_sched     sched, top_urgent_overload
-256 bursts and 512 beats outstanding                          hfh_ring      ring, top_latency
-wrap marker, exact end, each publish rule                     hfh_ring      ring, delivery_threshold_floor, top_ring_end
-write error, quiesce with writes outstanding                  hfh_ring      ring, top_reset
-each frame check row, stash insert, GROUP_FULL                hfh_rx_parse  rx_parse
-aborted descriptor, OVERRUN                                   hfh_frame     frame, top_back_to_back
-reset in each state of each unit                              every unit    the unit tests, top_reset
-============================================================  ============  ==================================
+A reset cover point samples the state that an asserted reset cut. hfh_reset_capture takes the state
+at the falling clock edge while the reset is released, so an asynchronous reset between two rising
+edges still finds the state it cut. Where a unit keeps one state per ring or context, a state counts
+when any of them is in it. hfh_frame, hfh_seq, hfh_gap, hfh_buf, hfh_fanout and hfh_sched have no
+reset cover point, because no encoded state register of theirs was found to sample.
+
+============================================================  ============  ==========================  ============================================
+Cover point                                                   Where         Covergroups                 Expected from
+============================================================  ============  ==========================  ============================================
+each classification row, per line A, B and R                  hfh_seq       seq_classification_cg       seq_judge, top_ab_split
+each commit piece kind, fifth-slot refusal                    hfh_seq       seq_commit_piece_cg         seq_judge
+provisional abort with a pending session, sync and extension  hfh_seq       seq_provisional_abort_cg    seq_judge, top_corrupt_frame
+hold ended by the other line, the timer, line down            hfh_seq       seq_hold_end_cg             seq_session
+append in the cycle the drain list runs empty                 hfh_gap       gap_drain_cg                gap_runs, top_drain_append
+drain pause started, cleared, at its limit                    hfh_gap       gap_drain_cg                gap_runs, top_drain_pause
+quota refusal at reserve plus cap and at the total            hfh_buf       buf_quota_refusal_cg        buf, top_quota_change
+both lanes reading one bank, write queue bypass               hfh_buf       buf_read_conflict_cg,       buf
+                                                                            buf_write_queue_cg
+pending slot with every context busy                          hfh_recov     recov_alloc_cg              recov_contexts
+each retry table row, snapshot wait, continue                 hfh_recov     recov_retry_table_cg        recov_contexts, top_growing_gap
+response dropped for each header reason                       hfh_recov     recov_header_drop_cg,       recov_contexts
+                                                                            recov_session_drop_cg
+GAP record after a ring drop, packet and snapshot drop        hfh_fanout    fanout_gap_record_cg        fanout, top_overload
+backlog set and cleared                                       hfh_fanout    fanout_backlog_cg           fanout
+grant in each class, urgent bucket empty with urgent queued   hfh_sched     sched_grant_cg              sched, top_urgent_overload
+256 bursts and 512 beats outstanding                          hfh_ring      ring_outstanding_cg         ring, top_latency
+wrap marker, exact end, each publish rule                     hfh_ring      ring_end_cg,                ring, delivery_threshold_floor, top_ring_end
+                                                                            ring_publish_rule_cg
+write error, quiesce with writes outstanding                  hfh_ring      ring_stop_cg                ring, top_reset
+each frame check row, stash insert, GROUP_FULL                hfh_rx_parse  rx_parse_frame_check_cg,    rx_parse
+                                                                            rx_parse_group_cg
+aborted descriptor, OVERRUN                                   hfh_frame     frame_abort_cg              frame, top_back_to_back
+reset in each state of each unit                              every unit    rx_parse_group_reset_cg,    the unit tests, top_reset
+                                                                            recov_rx_reset_cg,
+                                                                            recov_route_reset_cg,
+                                                                            recov_issue_reset_cg,
+                                                                            recov_ctx_reset_cg,
+                                                                            regs_port_reset_cg,
+                                                                            ring_reset_cg
+============================================================  ============  ==========================  ============================================
 
 Invariants
 ----------
@@ -412,5 +429,19 @@ waiting for the top level.
 Coverage
 --------
 
-Once every unit runs at the top level, make coverage aims at 90% of the RTL's lines and branches and
-at every cover point above, from all tests together. Every exclusion is listed with its reason.
+make test builds every test with Verilator line coverage and the covergroups of dv/cover, and each
+passing run writes coverage.dat into its test folder. make coverage merges these files with
+verilator_coverage and reports the lines and branches of rtl/ by unit and by file, and every cover
+bin that no test hit. The target is 90% of the lines and 90% of the branches of rtl/ from all tests
+together, and every cover bin hit. make coverage fails when either figure is below it, when a bin
+is never hit, when a passing test left no data, or when a line of the data cannot be parsed.
+
+A line counts once however many instances of its module exist, and it is hit when any instance hit
+it. A branch is one arm of an if, a case item or one side of a conditional operator, as Verilator
+records them, and it is hit likewise. Testbench files and the checker modules of dv/cover are not
+instrumented. A run that ends in $fatal writes no coverage data, so a known failing test adds
+nothing and the report names it.
+
+Every exclusion is listed with its reason in dv/coverage_exclusions.txt, either as a range of lines
+of one file or as one cover bin. An exclusion that matches nothing fails make coverage, so the list
+follows the RTL.
