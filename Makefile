@@ -54,7 +54,8 @@ elab_script = read_slang -f $(1) --top $(2); hierarchy -check -top $(2); proc; \
   select -assert-none t:\$$*latch* $(LATCH_WAIVED); flatten; check -assert; \
   setundef -anyconst; select -assert-none t:\$$anyconst %co %co t:\$$buf %i %co:+[Y] w:* %i
 
-.PHONY: all lint format format-check test elab coverage mutants mutants-ci model counterexample clean FORCE
+.PHONY: all lint format format-check test elab coverage mutants mutants-ci mutant-rows model \
+  counterexample clean FORCE
 
 all: lint test elab
 
@@ -203,6 +204,10 @@ mutants:
 
 mutants-ci:
 	@bash dv/mutants/run.sh --ci
+
+# applies and runs every row without the baseline and the table, for CI to start beside make test
+mutant-rows:
+	@bash dv/mutants/run.sh --rows
 
 # protocol models
 

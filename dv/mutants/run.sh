@@ -55,9 +55,11 @@ if [ "${1:-}" = --row ]; then
 fi
 
 ci=0
-if [ "${1:-}" = --ci ]; then
-  ci=1
-fi
+rows_only=0
+case "${1:-}" in
+  --ci) ci=1 ;;
+  --rows) rows_only=1 ;;
+esac
 
 ready_units=$(awk '!/^#/ && NF >= 2 { print $1 }' "$ready")
 if [ $ci -eq 1 ] && [ -z "$ready_units" ]; then
@@ -93,6 +95,20 @@ if [ "$waived" -gt 2 ]; then
   exit 1
 fi
 
+# rows caught by a top-level test build the whole block, so they start first
+run_rows() {
+  for id in "${ids[@]}"; do
+    test=$(row_of "$id" | cut -f 9)
+    if [ -d "dv/top/$test" ]; then echo "0 $id"; else echo "1 $id"; fi
+  done | sort -s -k 1,1 | cut -d ' ' -f 2 | xargs -P "$jobs" -n 1 bash "$0" --row || true
+}
+
+# --rows only applies and runs every row, so that CI can build the copies beside make test
+if [ $rows_only -eq 1 ]; then
+  run_rows
+  exit 0
+fi
+
 # every catching test must pass on the unchanged design first
 # MUTANTS_BASELINE names a build folder in which make test has just run on this same tree, and its
 # results are taken instead of building every catching test a second time
@@ -109,11 +125,10 @@ for test in $tests; do
   fi
 done
 
-# rows caught by a top-level test build the whole block, so they start first
-for id in "${ids[@]}"; do
-  test=$(row_of "$id" | cut -f 9)
-  if [ -d "dv/top/$test" ]; then echo "0 $id"; else echo "1 $id"; fi
-done | sort -s -k 1,1 | cut -d ' ' -f 2 | xargs -P "$jobs" -n 1 bash "$0" --row || true
+# MUTANTS_ROWS_DONE=1 reports the outcomes that run.sh --rows left on this same tree
+if [ "${MUTANTS_ROWS_DONE:-0}" != 1 ]; then
+  run_rows
+fi
 
 killed=0
 survived=0
