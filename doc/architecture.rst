@@ -619,7 +619,9 @@ PLACE_NEW_RUN      the run behind slot moves to slot_next, and the item becomes 
 PLACE_FREE         freed (GAP_COMMIT only)
 =================  ==========================================================================================
 
-GAP_DRAIN gives the position of the first item of the run it appends. GAP_DISCARD with all set frees
+GAP_DRAIN gives the position of the first item of the run it appends, and skip gives the number of
+positions at the head of the run that are dropped instead of drained, which only a snapshot cut
+sets (`Snapshots in the lane`_). GAP_DISCARD with all set frees
 every chain of the channel and stops its timers, and without it, with place PLACE_PROVISIONAL, frees
 the port's provisional run. GAP_TIMER_START and GAP_TIMER_STOP name a gap slot (0 to 3, without
 the bank) or the session timer (4). A lost gap's report stops its slot's timer, which may already
@@ -657,13 +659,21 @@ none                                                   E and H become q + 1, and
 the gap reaches q + 1                                  the gap starts at q + 1, E becomes q + 1, and the cut ends
 below q + 1, its run ends at or below q + 1            the gap (RECOV_CLOSED) and its run (GAP_DISCARD) go, E moves past the
                                                        run, and the next step follows
-below q + 1, its run starts at q + 1                   the gap goes, and the run drains from E = q + 1
-below q + 1, its run straddles q + 1                   the gap and the run go, and the part of the run from q + 1 becomes a
-                                                       lost gap in the same slot
+below q + 1, its run reaches q + 1                     the gap (RECOV_CLOSED) goes, the run drains (GAP_DRAIN) from its first
+                                                       position with skip set to the positions below q + 1, E moves past the
+                                                       run, and the cut ends
 =====================================================  =====================================================================
 
-A run cannot be cut at a position inside hfh_gap, so in the last row the held messages above q are
-discarded and reported in a GAP record instead of being drained.
+A run that straddles q + 1 is cut inside hfh_gap. hfh_seq knows only the run's first position a,
+so the GAP_DRAIN names a and skip = q + 1 - a, and hfh_gap drops the first skip positions of the
+run as its drain engine walks them (hfh_gap, Drain engine). The held messages from q + 1 on are
+then delivered as the interface specification requires, and the channel drains as after any closed
+head gap. A run that starts at q + 1 is the same step with skip 0. In packet sequencing a position
+is a packet, so the cut drops whole packets and the drain starts at message 0 of packet q + 1. Held
+messages of a packet below q + 1 that the run starts inside count as that packet and are dropped
+with it. Every step removes the gap it reports with RECOV_CLOSED and opens none, so a gap is closed
+once, and an assertion in hfh_seq_control checks that every RECOV_CLOSED it sends names a slot that
+is open before the event and free after it.
 
 hfh_seq ports
 ~~~~~~~~~~~~~
@@ -713,8 +723,15 @@ the last flit of every hold of an earlier event, and the first flit of a hold on
 command of an earlier event has been accepted. gap_cmd_ready_o is low while a held item is in
 progress on hold_i or in the cycle after its last flit, while a channel flush is being freed, while
 fewer than three discard jobs fit or more than one link write waits, and for a GAP_DISCARD with all
-set while the drain engine is on that channel. Every accepted command takes effect in the next cycle, so a hold
-that follows it is placed after it.
+set in the cycle in which it is first offered, after any command, and while the drain engine is on
+that channel. The stop that keeps the engine off a flushed channel is registered from the cycle in
+which the flush is offered, so the drain pick does not depend on gap_cmd_valid_i. Every accepted
+command takes effect in the next cycle, so a hold that follows it is placed after it.
+
+The placement of holds and commits is worked out in hfh_gap_place, the link writes in hfh_gap_link,
+the provisional runs and their message tables in hfh_gap_provisional, the drain engine, drain lists,
+discards and reports in hfh_gap_drain with the drain pause in hfh_gap_pause, and the gap windows in
+hfh_gap_timer.
 
 Each flit of a held item is written to its own cell in the cycle after it arrives. A cell that is not
 the item's first is linked behind the item's previous cell by the write itself. The first cell is
@@ -742,7 +759,7 @@ Command          Effect
 GAP_COMMIT       places messages first to last of the port's provisional run as place says. Messages are numbered
                  from 0 in the order in which they were held, and the run ends with the commit of its last message
 GAP_DRAIN        appends the run behind slot to the drain list of the slot's bank, with position (the run's first
-                 position) and epoch taken when the list was empty
+                 position), skip and epoch taken when the list was empty
 GAP_DISCARD      frees every run and both drain lists of the channel and the provisional runs of its ports (all), or
                  the port's provisional run (place PLACE_PROVISIONAL), or else the run behind slot
 GAP_TIMER_START  starts timer slot (0 to 3 gap windows, 4 the session timer) for ticks ticks
@@ -791,6 +808,12 @@ position and position_last equal to the list's next position. That position star
 given by the append to an empty list (or by GAP_BANK_SWAP) and advances, modulo the profile's
 sequence width, after every item in message sequencing and after an item with last_in_packet set in
 packet sequencing. The next position is kept per channel, not per bank.
+
+A list opened by a GAP_DRAIN with skip above 0 drops its items until its next position has advanced
+skip times. The engine reads those items as usual and frees their cells but sends no flit for them.
+The count is kept per channel, so a cut that waits behind a drain pause keeps it. A cut always
+leaves the run's last position, so the list's last item is sent and reported. Assertions check
+this, and that a GAP_DRAIN with skip above 0 opens an empty current list that the engine is not on.
 
 When an item whose last cell was the tail of its list leaves on drain_flit_o, the list is still
 empty, and nothing else of the channel is queued or in flight, the channel's report is set. A report

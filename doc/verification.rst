@@ -127,7 +127,7 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the recov_ tests a
    * - buf
      - hfh_buf against a model written from the quota rule of the architecture specification (grants from registered values, the previous cycle's charges and the lower lane's request, events applied a cycle later, the bank supply check with its idle case, the settle scan one channel per cycle), comparing every grant, the committed count and the use of every channel in every cycle: the pool filled to the total and the last cell asked by both lanes, a reset with 16,362 cells held and the whole pool handed out again, a raise clipped at the total less the committed count and granted within it, a lowered reservation released by the scan, both lanes writing and reading every cycle, lane 1 reading only beside a read of lane 0, from lane 0's bank when it can, and six rounds of random holds, commits, joins, reads and frees near the total, with every link and cell checked against what was written and no cell handed out while it is held. The scan's starting channel is not specified, so the test finds it from the first lowering after each reset
    * - gap
-     - hfh_gap over hfh_buf at its ports against a model of the placement rules: a GAP_COMMIT with PLACE_DRAIN, a PLACE_DRAIN hold and a GAP_DRAIN each opening an empty drain list with their position and epoch (epochs 0, 1, 77 and 255), drained fields, data and DRAINED positions, then channel flushes (GAP_DISCARD with all) while the drain lists, runs and provisional runs of three other channels of the lane are long and their holds, PLACE_FREE commits and drains follow the flush at once, checking that nothing of the flushed channel drains beyond the four flits of the output queue and that every channel's use in hfh_buf returns to what the model holds
+     - hfh_gap over hfh_buf at its ports against a model of the placement rules: a GAP_COMMIT with PLACE_DRAIN, a PLACE_DRAIN hold and a GAP_DRAIN each opening an empty drain list with their position and epoch (epochs 0, 1, 77 and 255), drained fields, data and DRAINED positions, then channel flushes (GAP_DISCARD with all) while the drain lists, runs and provisional runs of three other channels of the lane are long and their holds, PLACE_FREE commits and drains follow the flush at once, checking that nothing of the flushed channel drains beyond the four flits of the output queue and that every channel's use in hfh_buf returns to what the model holds, then snapshot cuts (GAP_DRAIN with skip) of one item up to all but the last, on four channels of each lane at once behind a slow output, and in packet sequencing by whole packets with a run that starts inside a packet, checking that exactly the items from the cut drain with their positions and packet flags, that the skipped cells are freed and that the DRAINED report names the run's last position
    * - recov_contexts
      - pending slots with no free context, the lowest free context, credit reservation, header, session and credit checks, query after LAST and after timeout, each row of the retry table, RECOV_LOST against a changed gap, snapshot wait and continue, separate lane buffers
    * - fanout

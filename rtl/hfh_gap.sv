@@ -52,68 +52,57 @@ module hfh_gap #(
   localparam int unsigned AllSteps = NumRuns + 2 + NumPorts;
   localparam int unsigned StepW = $clog2(AllSteps + 1);
 
-  typedef struct packed {
-    logic [CellW-1:0] head;
-    logic [CellW-1:0] tail;
-  } chain_t;
-
-  typedef chain_t [NumRuns-1:0] runs_t;
+  typedef hfh_chain_t [NumRuns-1:0] runs_t;
 
   // runs behind the gap slots, ends in the run RAM and valid bits in flops
-  logic                              run_valid_q         [NumChannels] [NumRuns];
+  logic                              run_valid_q        [NumChannels] [NumRuns];
   logic                              run_read;
   logic           [ChannelAddrW-1:0] run_read_channel;
   runs_t                             run_read_word;
   logic                              run_write;
   logic           [ChannelAddrW-1:0] run_write_channel;
   runs_t                             run_write_word;
-  logic                              run_valid_write     [    NumRuns];
+  logic                              run_valid_write    [    NumRuns];
   logic                              forward_valid_q;
   logic           [ChannelAddrW-1:0] forward_channel_q;
   runs_t                             forward_word_q;
 
-  // provisional runs and message tables, per port
-  logic                              prov_valid_q        [   NumPorts];
-  chain_t                            prov_q              [   NumPorts];
-  logic           [ChannelAddrW-1:0] prov_channel_q      [   NumPorts];
-  logic           [  ProvisionalW:0] prov_count_q        [   NumPorts];
-  logic                              table_write         [   NumPorts];
-  logic           [ProvisionalW-1:0] table_write_index;
-  logic           [       CellW-1:0] table_first_data    [   NumPorts];
-  logic           [       CellW-1:0] table_last_data     [   NumPorts];
+  // provisional runs, per port
+  logic                              prov_valid         [   NumPorts];
+  hfh_chain_t                        prov               [   NumPorts];
+  logic           [ChannelAddrW-1:0] prov_channel       [   NumPorts];
 
   // drain lists
-  logic           [             1:0] list_valid          [NumChannels];
-  logic           [       CellW-1:0] list_head           [NumChannels] [      2];
-  logic           [       CellW-1:0] list_tail           [NumChannels] [      2];
+  logic           [             1:0] list_valid         [NumChannels];
+  logic           [       CellW-1:0] list_head          [NumChannels] [      2];
+  logic           [       CellW-1:0] list_tail          [NumChannels] [      2];
   logic                              append_valid;
   logic           [ChannelAddrW-1:0] append_channel;
   logic                              append_bank;
-  chain_t                            append_chain;
+  hfh_chain_t                        append_chain;
   logic           [   PositionW-1:0] append_position;
+  logic           [       CellW-1:0] append_skip;
   logic           [      EpochW-1:0] append_epoch;
   logic                              swap_valid;
   logic                              flush_valid;
   logic           [             1:0] flush_banks;
   logic                              stop_valid;
+  logic           [ChannelAddrW-1:0] stop_channel;
   logic                              drain_busy;
   logic           [ChannelAddrW-1:0] drain_busy_channel;
 
   // chains to free
   logic                              discard_valid;
-  chain_t                            discard_chain;
+  hfh_chain_t                        discard_chain;
   logic           [ChannelAddrW-1:0] discard_channel;
   logic           [   JobCountW-1:0] discard_room;
 
   // link writes, one per cycle
-  logic                              link_push           [          2];
-  logic           [       CellW-1:0] link_address        [          2];
-  logic           [       CellW-1:0] link_next           [          2];
-  logic           [       CellW-1:0] link_queue_address_q[  LinkDepth];
-  logic           [       CellW-1:0] link_queue_next_q   [  LinkDepth];
-  logic           [  LinkCountW-1:0] link_count_q;
+  logic                              link_push          [          2];
+  logic           [       CellW-1:0] link_address       [          2];
+  logic           [       CellW-1:0] link_next          [          2];
+  logic           [  LinkCountW-1:0] link_count;
   logic                              link_busy;
-  logic                              link_overflow;
 
   // hold stage
   logic                              hold_valid_q;
@@ -121,6 +110,7 @@ module hfh_gap #(
   logic                              hold_open_q;
   hfh_hold_t                         hold_first_q;
   logic           [       CellW-1:0] item_head_q;
+  logic           [       CellW-1:0] item_head;
   logic           [       CellW-1:0] previous_cell_q;
   runs_t                             op_word_q;
   runs_t                             hold_word;
@@ -132,15 +122,18 @@ module hfh_gap #(
   logic                              cmd_accept;
   logic                              cmd_valid_q;
   hfh_gap_cmd_t                      cmd_q;
+  logic                              flush_ask;
+  logic                              stop_q;
+  logic           [ChannelAddrW-1:0] stop_channel_q;
   logic                              flush_busy_q;
   logic           [    AllSteps-1:0] flush_pending_q;
-  chain_t                            flush_chain_q       [   AllSteps];
+  hfh_chain_t                        flush_chain_q      [   AllSteps];
   logic           [ChannelAddrW-1:0] flush_channel_q;
   logic                              flush_push;
   logic           [       StepW-1:0] flush_index;
   runs_t                             cmd_word;
   logic           [ChannelAddrW-1:0] cmd_channel;
-  chain_t                            piece;
+  hfh_chain_t                        piece;
 
   // timers and events
   logic                              timer_start;
@@ -161,10 +154,6 @@ module hfh_gap #(
     return channel[ChannelAddrW-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [SlotW-1:0] run_of(input logic [SlotW-1:0] slot);
-    return slot;
-  endfunction
 
   // run RAM
   hfh_ram_1r1w #(
@@ -193,37 +182,6 @@ module hfh_gap #(
       run_read_channel = channel_of(gap_cmd_i.channel);
     end
   end
-
-  // message tables, first and last cell of each held message
-  for (genvar p = 0; p < NumPorts; p++) begin : gen_table
-    hfh_ram_1r1w #(
-        .DEPTH(ProvisionalDepth),
-        .WIDTH(CellW)
-    ) u_first (
-        .clk_i       (clk_i),
-        .write_i     (table_write[p]),
-        .write_addr_i(table_write_index),
-        .write_data_i(item_head),
-        .read_i      (cmd_accept && gap_cmd_i.port == p[0]),
-        .read_addr_i (gap_cmd_i.first),
-        .read_data_o (table_first_data[p])
-    );
-
-    hfh_ram_1r1w #(
-        .DEPTH(ProvisionalDepth),
-        .WIDTH(CellW)
-    ) u_last (
-        .clk_i       (clk_i),
-        .write_i     (table_write[p]),
-        .write_addr_i(table_write_index),
-        .write_data_i(cell_write_cell_i),
-        .read_i      (cmd_accept && gap_cmd_i.port == p[0]),
-        .read_addr_i (gap_cmd_i.last),
-        .read_data_o (table_last_data[p])
-    );
-  end
-
-  logic [CellW-1:0] item_head;
 
   assign item_head = hold_q.flit.sop ? cell_write_cell_i : item_head_q;
 
@@ -255,7 +213,7 @@ module hfh_gap #(
     logic bank;
     logic [SlotW-1:0] slot;
     bank = place_hold.slot[SlotW-1];
-    slot = run_of(place_hold.slot);
+    slot = place_hold.slot;
     cell_write_valid_o = hold_valid_q;
     cell_write_o = '0;
     cell_write_o.content.data = hold_q.flit.data;
@@ -272,8 +230,8 @@ module hfh_gap #(
     end else begin
       case (hold_q.place)
         PLACE_PROVISIONAL: begin
-          cell_write_o.link_valid   = prov_valid_q[hold_q.port];
-          cell_write_o.link_address = prov_q[hold_q.port].tail;
+          cell_write_o.link_valid   = prov_valid[hold_q.port];
+          cell_write_o.link_address = prov[hold_q.port].tail;
         end
         PLACE_DRAIN: begin
           cell_write_o.link_valid   = list_valid[place_channel][bank];
@@ -315,239 +273,88 @@ module hfh_gap #(
   // commands wait for a hold in progress, and each takes one cycle
   assign cmd_accept = gap_cmd_valid_i && gap_cmd_ready_o;
 
-  always_comb begin
-    cmd_word = (forward_valid_q && forward_channel_q == cmd_channel) ? forward_word_q :
-        run_read_word;
-    piece.head = table_first_data[cmd_q.port];
-    piece.tail = table_last_data[cmd_q.port];
-  end
+  assign cmd_word = (forward_valid_q && forward_channel_q == cmd_channel) ? forward_word_q :
+      run_read_word;
+
+  // effects of a hold's last flit or a command
+  logic apply_hold;
+  logic cmd_apply;
+  logic apply_any;
+
+  assign apply_hold = hold_valid_q && hold_q.flit.eop;
+  assign cmd_apply  = cmd_valid_q;
+  assign apply_any  = apply_hold || cmd_apply;
 
   // placement, link writes and run updates of holds and commands
-  logic                          place_valid;
-  hfh_place_e                    place;
-  logic       [       SlotW-1:0] place_slot;
-  logic       [       SlotW-1:0] place_slot_next;
-  chain_t                        place_item;
-  logic                          place_link_first;
-  runs_t                         place_word;
-  logic       [   PositionW-1:0] place_position;
-  logic       [      EpochW-1:0] place_epoch;
-  logic       [ChannelAddrW-1:0] place_target;
-
-  always_comb begin
-    place_valid      = 1'b0;
-    place            = PLACE_FREE;
-    place_slot       = '0;
-    place_slot_next  = '0;
-    place_item       = '0;
-    place_link_first = 1'b0;
-    place_word       = hold_word;
-    place_position   = '0;
-    place_epoch      = '0;
-    place_target     = place_channel;
-    if (hold_valid_q && hold_q.flit.eop) begin
-      place_valid     = 1'b1;
-      place           = place_hold.place;
-      place_slot      = place_hold.slot;
-      place_slot_next = place_hold.slot_next;
-      place_item      = '{head: item_head, tail: cell_write_cell_i};
-      place_position  = place_hold.flit.item.position;
-      place_epoch     = place_hold.epoch;
-    end else if (cmd_valid_q && cmd_q.op == GAP_COMMIT) begin
-      place_valid      = 1'b1;
-      place            = cmd_q.place;
-      place_slot       = cmd_q.slot;
-      place_slot_next  = cmd_q.slot_next;
-      place_item       = piece;
-      place_link_first = 1'b1;
-      place_word       = cmd_word;
-      place_position   = cmd_q.position;
-      place_epoch      = cmd_q.epoch;
-      place_target     = cmd_channel;
-    end
-  end
-
-  always_comb begin
-    logic [SlotW-1:0] slot;
-    logic [SlotW-1:0] slot_next;
-    logic bank;
-    slot              = run_of(place_slot);
-    slot_next         = run_of(place_slot_next);
-    bank              = place_slot[SlotW-1];
-
-    run_write         = 1'b0;
-    run_write_channel = place_target;
-    run_write_word    = place_word;
-    for (int unsigned r = 0; r < NumRuns; r++) begin
-      run_valid_write[r] = run_valid_q[place_target][r];
-    end
-    for (int unsigned k = 0; k < 2; k++) begin
-      link_push[k]    = 1'b0;
-      link_address[k] = '0;
-      link_next[k]    = '0;
-    end
-    append_valid    = 1'b0;
-    append_channel  = place_target;
-    append_bank     = bank;
-    append_chain    = place_item;
-    append_position = place_position;
-    append_epoch    = place_epoch;
-    discard_valid   = 1'b0;
-    discard_chain   = place_item;
-    discard_channel = place_target;
-
-    if (place_valid) begin
-      case (place)
-        PLACE_DRAIN: begin
-          append_valid = 1'b1;
-          if (place_link_first && list_valid[place_target][bank]) begin
-            link_push[0]    = 1'b1;
-            link_address[0] = list_tail[place_target][bank];
-            link_next[0]    = place_item.head;
-          end
-        end
-        PLACE_APPEND: begin
-          run_write = 1'b1;
-          if (run_valid_q[place_target][slot]) begin
-            run_write_word[slot].tail = place_item.tail;
-            if (place_link_first) begin
-              link_push[0]    = 1'b1;
-              link_address[0] = place_word[slot].tail;
-              link_next[0]    = place_item.head;
-            end
-          end else begin
-            run_write_word[slot] = place_item;
-          end
-          run_valid_write[slot] = 1'b1;
-        end
-        PLACE_PREPEND: begin
-          run_write = 1'b1;
-          if (run_valid_q[place_target][slot]) begin
-            run_write_word[slot].head = place_item.head;
-            link_push[1]    = 1'b1;
-            link_address[1] = place_item.tail;
-            link_next[1]    = place_word[slot].head;
-          end else begin
-            run_write_word[slot] = place_item;
-          end
-          run_valid_write[slot] = 1'b1;
-        end
-        PLACE_NEW_RUN: begin
-          run_write = 1'b1;
-          run_write_word[slot_next] = place_word[slot];
-          run_valid_write[slot_next] = run_valid_q[place_target][slot];
-          run_write_word[slot] = place_item;
-          run_valid_write[slot] = 1'b1;
-        end
-        PLACE_JOIN: begin
-          run_write = 1'b1;
-          if (run_valid_q[place_target][slot]) begin
-            if (place_link_first) begin
-              link_push[0]    = 1'b1;
-              link_address[0] = place_word[slot].tail;
-              link_next[0]    = place_item.head;
-            end
-          end else begin
-            run_write_word[slot].head = place_item.head;
-          end
-          if (run_valid_q[place_target][slot_next]) begin
-            link_push[1]    = 1'b1;
-            link_address[1] = place_item.tail;
-            link_next[1]    = place_word[slot_next].head;
-            run_write_word[slot].tail = place_word[slot_next].tail;
-          end else begin
-            run_write_word[slot].tail = place_item.tail;
-          end
-          run_valid_write[slot] = 1'b1;
-          run_valid_write[slot_next] = 1'b0;
-        end
-        PLACE_PROVISIONAL: begin
-        end
-        default: begin
-          discard_valid = 1'b1;
-        end
-      endcase
-    end
-
-    // commands other than commits
-    if (cmd_valid_q && !place_valid) begin
-      case (cmd_q.op)
-        GAP_DRAIN: begin
-          run_write_channel = cmd_channel;
-          run_write_word    = cmd_word;
-          if (run_valid_q[cmd_channel][run_of(cmd_q.slot)]) begin
-            append_valid    = 1'b1;
-            append_channel  = cmd_channel;
-            append_bank     = cmd_q.slot[SlotW-1];
-            append_chain    = cmd_word[run_of(cmd_q.slot)];
-            append_position = cmd_q.position;
-            append_epoch    = cmd_q.epoch;
-            if (list_valid[cmd_channel][cmd_q.slot[SlotW-1]]) begin
-              link_push[0]    = 1'b1;
-              link_address[0] = list_tail[cmd_channel][cmd_q.slot[SlotW-1]];
-              link_next[0]    = cmd_word[run_of(cmd_q.slot)].head;
-            end
-            for (int unsigned r = 0; r < NumRuns; r++) begin
-              run_valid_write[r] = run_valid_q[cmd_channel][r];
-            end
-            run_valid_write[run_of(cmd_q.slot)] = 1'b0;
-            run_write = 1'b1;
-          end
-        end
-        GAP_DISCARD: begin
-          run_write_channel = cmd_channel;
-          run_write_word    = cmd_word;
-          for (int unsigned r = 0; r < NumRuns; r++) begin
-            run_valid_write[r] = run_valid_q[cmd_channel][r];
-          end
-          discard_channel = cmd_channel;
-          if (cmd_q.all) begin
-            // every chain of the channel goes to the flush queue below
-            for (int unsigned r = 0; r < NumRuns; r++) begin
-              run_valid_write[r] = 1'b0;
-            end
-            run_write = 1'b1;
-          end else if (cmd_q.place == PLACE_PROVISIONAL) begin
-            discard_valid = prov_valid_q[cmd_q.port];
-            discard_chain = prov_q[cmd_q.port];
-          end else begin
-            discard_valid = run_valid_q[cmd_channel][run_of(cmd_q.slot)];
-            discard_chain = cmd_word[run_of(cmd_q.slot)];
-            run_valid_write[run_of(cmd_q.slot)] = 1'b0;
-            run_write = 1'b1;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
+  hfh_gap_place #(
+      .CFG(CFG)
+  ) u_place (
+      .hold_valid_i       (apply_hold),
+      .hold_i             (place_hold),
+      .hold_item_i        ('{head: item_head, tail: cell_write_cell_i}),
+      .hold_word_i        (hold_word),
+      .hold_channel_i     (place_channel),
+      .cmd_valid_i        (cmd_valid_q),
+      .cmd_i              (cmd_q),
+      .cmd_piece_i        (piece),
+      .cmd_word_i         (cmd_word),
+      .cmd_channel_i      (cmd_channel),
+      .run_valid_i        (run_valid_q),
+      .list_valid_i       (list_valid),
+      .list_tail_i        (list_tail),
+      .prov_valid_i       (prov_valid),
+      .prov_i             (prov),
+      .run_write_o        (run_write),
+      .run_write_channel_o(run_write_channel),
+      .run_write_word_o   (run_write_word),
+      .run_valid_write_o  (run_valid_write),
+      .link_push_o        (link_push),
+      .link_address_o     (link_address),
+      .link_next_o        (link_next),
+      .append_valid_o     (append_valid),
+      .append_channel_o   (append_channel),
+      .append_bank_o      (append_bank),
+      .append_chain_o     (append_chain),
+      .append_position_o  (append_position),
+      .append_skip_o      (append_skip),
+      .append_epoch_o     (append_epoch),
+      .discard_valid_o    (discard_valid),
+      .discard_chain_o    (discard_chain),
+      .discard_channel_o  (discard_channel)
+  );
 
   // A command is taken only when its links and frees fit, so it completes in its one cycle and
-  // a hold that follows it is placed after it. A channel flush waits until the drain engine has
-  // left the channel.
-  logic flush_engine;
-  logic cmd_apply;
-
-  assign flush_engine = gap_cmd_valid_i && gap_cmd_i.op == GAP_DISCARD && gap_cmd_i.all;
-  assign stop_valid = (flush_engine && !cmd_valid_q) ||
-      (cmd_valid_q && cmd_q.op == GAP_DISCARD && cmd_q.all);
+  // a hold that follows it is placed after it. A channel flush is taken only once the drain engine
+  // has left the channel, and the stop that keeps the engine off it is registered from the cycle
+  // the flush is offered, so the drain pick never waits on gap_cmd_valid_i.
+  assign flush_ask = gap_cmd_valid_i && gap_cmd_i.op == GAP_DISCARD && gap_cmd_i.all;
 
   assign gap_cmd_ready_o = rst_ni && !hold_valid_i && !hold_valid_q && !hold_open_q &&
-      !flush_busy_q && discard_room >= JobCountW'(3) && link_count_q <= LinkCountW'(1) &&
-      !(flush_engine && (cmd_valid_q || (drain_busy &&
-        drain_busy_channel == channel_of(
+      !flush_busy_q && discard_room >= JobCountW'(3) && link_count <= LinkCountW'(1) &&
+      !(flush_ask && (cmd_valid_q || !stop_q || stop_channel_q != channel_of(
+      gap_cmd_i.channel
+  ) || (drain_busy && drain_busy_channel == channel_of(
       gap_cmd_i.channel
   ))));
 
-  assign cmd_apply = cmd_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q         <= 1'b0;
+      stop_channel_q <= '0;
+    end else begin
+      stop_q         <= flush_ask;
+      stop_channel_q <= channel_of(gap_cmd_i.channel);
+    end
+  end
 
   always_comb begin
-    swap_valid  = cmd_valid_q && cmd_q.op == GAP_BANK_SWAP;
-    flush_valid = cmd_valid_q && cmd_q.op == GAP_DISCARD && cmd_q.all;
-    flush_banks = 2'b11;
-    timer_start = cmd_valid_q && cmd_q.op == GAP_TIMER_START;
-    timer_stop  = cmd_valid_q && cmd_q.op == GAP_TIMER_STOP;
+    swap_valid   = cmd_valid_q && cmd_q.op == GAP_BANK_SWAP;
+    flush_valid  = cmd_valid_q && cmd_q.op == GAP_DISCARD && cmd_q.all;
+    flush_banks  = 2'b11;
+    stop_valid   = stop_q || flush_valid;
+    stop_channel = stop_q ? stop_channel_q : cmd_channel;
+    timer_start  = cmd_valid_q && cmd_q.op == GAP_TIMER_START;
+    timer_stop   = cmd_valid_q && cmd_q.op == GAP_TIMER_STOP;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -595,8 +402,8 @@ module hfh_gap #(
           };
         end
         for (int unsigned p = 0; p < NumPorts; p++) begin
-          flush_pending_q[NumRuns+2+p] <= prov_valid_q[p] && prov_channel_q[p] == cmd_channel;
-          flush_chain_q[NumRuns+2+p]   <= prov_q[p];
+          flush_pending_q[NumRuns+2+p] <= prov_valid[p] && prov_channel[p] == cmd_channel;
+          flush_chain_q[NumRuns+2+p]   <= prov[p];
         end
       end else if (flush_busy_q) begin
         if (flush_push && !discard_valid) begin
@@ -608,13 +415,6 @@ module hfh_gap #(
       end
     end
   end
-
-  // effects of a hold's last flit or a command
-  logic apply_hold;
-  logic apply_any;
-
-  assign apply_hold = hold_valid_q && hold_q.flit.eop;
-  assign apply_any  = apply_hold || cmd_apply;
 
   // run valid bits and the RAM forward of the last write
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -643,167 +443,52 @@ module hfh_gap #(
     end
   end
 
-  // provisional runs
-  always_comb begin
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      table_write[p] = apply_hold && place_hold.place == PLACE_PROVISIONAL &&
-          place_hold.port == p[0];
-    end
-    table_write_index = ProvisionalW'(prov_count_q[place_hold.port]);
-  end
+  // provisional runs and their message tables
+  hfh_gap_provisional #(
+      .CFG(CFG)
+  ) u_provisional (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .hold_valid_i      (apply_hold),
+      .hold_port_i       (place_hold.port),
+      .hold_provisional_i(place_hold.place == PLACE_PROVISIONAL),
+      .hold_channel_i    (place_channel),
+      .hold_head_i       (item_head),
+      .hold_tail_i       (cell_write_cell_i),
+      .accept_i          (cmd_accept),
+      .accept_cmd_i      (gap_cmd_i),
+      .cmd_valid_i       (cmd_apply),
+      .cmd_i             (cmd_q),
+      .cmd_channel_i     (cmd_channel),
+      .piece_o           (piece),
+      .prov_valid_o      (prov_valid),
+      .prov_o            (prov),
+      .prov_channel_o    (prov_channel)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        prov_valid_q[p]   <= 1'b0;
-        prov_q[p]         <= '0;
-        prov_channel_q[p] <= '0;
-        prov_count_q[p]   <= '0;
-      end
-    end else begin
-      if (apply_hold && place_hold.place == PLACE_PROVISIONAL) begin
-        prov_count_q[place_hold.port]   <= prov_count_q[place_hold.port] + 1'b1;
-        prov_q[place_hold.port].tail    <= place_item.tail;
-        prov_channel_q[place_hold.port] <= place_channel;
-        if (!prov_valid_q[place_hold.port]) begin
-          prov_q[place_hold.port].head <= place_item.head;
-        end
-        prov_valid_q[place_hold.port] <= 1'b1;
-      end
-      if (cmd_apply && cmd_q.op == GAP_COMMIT &&
-          {1'b0, cmd_q.last} + 1'b1 >= prov_count_q[cmd_q.port]) begin
-        prov_valid_q[cmd_q.port] <= 1'b0;
-        prov_count_q[cmd_q.port] <= '0;
-      end
-      if (cmd_apply && cmd_q.op == GAP_DISCARD && !cmd_q.all &&
-          cmd_q.place == PLACE_PROVISIONAL) begin
-        prov_valid_q[cmd_q.port] <= 1'b0;
-        prov_count_q[cmd_q.port] <= '0;
-      end
-      if (flush_valid) begin
-        for (int unsigned p = 0; p < NumPorts; p++) begin
-          if (prov_channel_q[p] == cmd_channel) begin
-            prov_valid_q[p] <= 1'b0;
-            prov_count_q[p] <= '0;
-          end
-        end
-      end
-    end
-  end
-
-  // A command's link writes go out at once when the queue is empty, and queued ones hold off reads
-  // of the chains until they are written. A hold's link names the cell hfh_buf allocated in the
-  // same cycle, so it always goes through the queue. The direct links are worked out again from
-  // the command alone, because the shared placement logic would still carry cell_write_cell_i to
-  // link_write_o in timing even though a hold and a command never apply in one cycle.
-  logic             link_direct;
-  logic [CellW-1:0] link_direct_address;
-  logic [CellW-1:0] link_direct_next;
-  logic             cmd_link_push       [2];
-  logic [CellW-1:0] cmd_link_address    [2];
-  logic [CellW-1:0] cmd_link_next       [2];
-
-  assign link_busy = link_count_q != '0;
-
-  always_comb begin
-    logic [SlotW-1:0] slot;
-    logic [SlotW-1:0] slot_next;
-    logic             bank;
-    slot      = run_of(cmd_q.slot);
-    slot_next = run_of(cmd_q.slot_next);
-    bank      = cmd_q.slot[SlotW-1];
-    for (int unsigned k = 0; k < 2; k++) begin
-      cmd_link_push[k]    = 1'b0;
-      cmd_link_address[k] = '0;
-      cmd_link_next[k]    = '0;
-    end
-
-    if (cmd_q.op == GAP_COMMIT) begin
-      case (cmd_q.place)
-        PLACE_DRAIN: begin
-          cmd_link_push[0]    = list_valid[cmd_channel][bank];
-          cmd_link_address[0] = list_tail[cmd_channel][bank];
-          cmd_link_next[0]    = piece.head;
-        end
-        PLACE_APPEND: begin
-          cmd_link_push[0]    = run_valid_q[cmd_channel][slot];
-          cmd_link_address[0] = cmd_word[slot].tail;
-          cmd_link_next[0]    = piece.head;
-        end
-        PLACE_PREPEND: begin
-          cmd_link_push[1]    = run_valid_q[cmd_channel][slot];
-          cmd_link_address[1] = piece.tail;
-          cmd_link_next[1]    = cmd_word[slot].head;
-        end
-        PLACE_JOIN: begin
-          cmd_link_push[0]    = run_valid_q[cmd_channel][slot];
-          cmd_link_address[0] = cmd_word[slot].tail;
-          cmd_link_next[0]    = piece.head;
-          cmd_link_push[1]    = run_valid_q[cmd_channel][slot_next];
-          cmd_link_address[1] = piece.tail;
-          cmd_link_next[1]    = cmd_word[slot_next].head;
-        end
-        default: begin
-        end
-      endcase
-    end else if (cmd_q.op == GAP_DRAIN) begin
-      cmd_link_push[0]    = run_valid_q[cmd_channel][slot] && list_valid[cmd_channel][bank];
-      cmd_link_address[0] = list_tail[cmd_channel][bank];
-      cmd_link_next[0]    = cmd_word[slot].head;
-    end
-  end
-
-  always_comb begin
-    link_direct = 1'b0;
-    link_direct_address = cmd_link_address[0];
-    link_direct_next = cmd_link_next[0];
-    if (link_count_q == '0 && cmd_apply) begin
-      for (int k = 1; k >= 0; k--) begin
-        if (cmd_link_push[k]) begin
-          link_direct = 1'b1;
-          link_direct_address = cmd_link_address[k];
-          link_direct_next = cmd_link_next[k];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_count_q  <= '0;
-      link_overflow <= 1'b0;
-    end else begin
-      int unsigned fill;
-      logic skip;
-      fill = int'(link_count_q);
-      skip = link_direct;
-      if (link_count_q != '0) begin
-        for (int unsigned i = 0; i + 1 < LinkDepth; i++) begin
-          link_queue_address_q[i] <= link_queue_address_q[i+1];
-          link_queue_next_q[i]    <= link_queue_next_q[i+1];
-        end
-        fill = fill - 1;
-      end
-      for (int unsigned k = 0; k < 2; k++) begin
-        if (link_push[k] && apply_any) begin
-          if (skip) begin
-            skip = 1'b0;
-          end else if (fill < LinkDepth) begin
-            link_queue_address_q[fill[$clog2(LinkDepth)-1:0]] <= link_address[k];
-            link_queue_next_q[fill[$clog2(LinkDepth)-1:0]]    <= link_next[k];
-            fill = fill + 1;
-          end else begin
-            link_overflow <= 1'b1;
-          end
-        end
-      end
-      link_count_q <= LinkCountW'(fill);
-    end
-  end
-
-  assign link_write_valid_o   = link_count_q != '0 || link_direct;
-  assign link_write_o.address = link_count_q != '0 ? link_queue_address_q[0] : link_direct_address;
-  assign link_write_o.next    = link_count_q != '0 ? link_queue_next_q[0] : link_direct_next;
+  // link writes to hfh_buf
+  hfh_gap_link #(
+      .CFG(CFG)
+  ) u_link (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .apply_i           (apply_any),
+      .push_i            (link_push),
+      .address_i         (link_address),
+      .next_i            (link_next),
+      .cmd_valid_i       (cmd_apply),
+      .cmd_i             (cmd_q),
+      .cmd_channel_i     (cmd_channel),
+      .cmd_piece_i       (piece),
+      .cmd_word_i        (cmd_word),
+      .run_valid_i       (run_valid_q),
+      .list_valid_i      (list_valid),
+      .list_tail_i       (list_tail),
+      .busy_o            (link_busy),
+      .count_o           (link_count),
+      .link_write_valid_o(link_write_valid_o),
+      .link_write_o      (link_write_o)
+  );
 
   // a held item brings its cells to the drain list, and runs and commit pieces bring none
   logic [7:0] append_cells;
@@ -829,6 +514,7 @@ module hfh_gap #(
       .append_head_i(append_chain.head),
       .append_tail_i(append_chain.tail),
       .append_position_i(append_position),
+      .append_skip_i(append_skip),
       .append_epoch_i(append_epoch),
       .append_cells_i(append_cells),
       .list_valid_o(list_valid),
@@ -842,7 +528,7 @@ module hfh_gap #(
       .flush_channel_i(cmd_channel),
       .flush_banks_i(flush_banks),
       .stop_valid_i(stop_valid),
-      .stop_channel_i(cmd_channel),
+      .stop_channel_i(stop_channel),
       .busy_o(drain_busy),
       .busy_channel_o(drain_busy_channel),
       .discard_valid_i((discard_valid && apply_any) || flush_push),
@@ -932,29 +618,14 @@ module hfh_gap #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hold_valid_i |-> hold_i.flit.sop == (hold_valid_q ? hold_q.flit.eop : !hold_open_q));
 
-  link_queue_never_overflows_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_overflow);
-
-  for (genvar k = 0; k < 2; k++) begin : gen_link_check
-    command_links_match_placement_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        cmd_apply |-> cmd_link_push[k] == link_push[k] &&
-            (!link_push[k] || (cmd_link_address[k] == link_address[k] &&
-                               cmd_link_next[k] == link_next[k])));
-  end
-
-  commit_piece_in_order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_q && cmd_q.op == GAP_COMMIT |-> cmd_q.first <= cmd_q.last);
-
   flush_leaves_no_engine_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_valid |-> !(drain_busy && drain_busy_channel == cmd_channel));
 
-  provisional_table_bounded_a :
+  // the registered stop and the flush being applied always name the same channel
+  stop_names_one_channel_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      apply_hold && place_hold.place == PLACE_PROVISIONAL |->
-          32'(prov_count_q[place_hold.port]) < ProvisionalDepth);
+      stop_q && flush_valid |-> stop_channel_q == cmd_channel);
 
   discard_job_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

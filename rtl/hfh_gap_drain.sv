@@ -18,6 +18,7 @@ module hfh_gap_drain #(
     input  logic [    hfh_pkg::CellW-1:0] append_head_i,
     input  logic [    hfh_pkg::CellW-1:0] append_tail_i,
     input  logic [hfh_pkg::PositionW-1:0] append_position_i,
+    input  logic [    hfh_pkg::CellW-1:0] append_skip_i,
     input  logic [   hfh_pkg::EpochW-1:0] append_epoch_i,
     input  logic [                   7:0] append_cells_i,
     output logic [                   1:0] list_valid_o     [NumChannels],
@@ -81,17 +82,11 @@ module hfh_gap_drain #(
     return field;
   endfunction
 
-  localparam int unsigned NumRings = CFG.num_rings;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned Budget = 32;
   localparam int unsigned BudgetW = $clog2(Budget + 1);
-  localparam int unsigned StallLimit = 2048;
-  localparam int unsigned StallW = $clog2(StallLimit + 1);
-  localparam int unsigned PauseTurn = 1024;
-  localparam int unsigned TurnW = $clog2(PauseTurn);
   localparam int unsigned CellsW = 8;
-  localparam int unsigned CreditW = 10;
   localparam logic [PositionW-1:0] One = 1;
 
   function automatic logic [PositionW-1:0] position_mask(input logic [3:0] bytes);
@@ -139,6 +134,7 @@ module hfh_gap_drain #(
   logic                              bank_q         [NumChannels];
   logic           [   PositionW-1:0] position_q     [NumChannels];
   logic           [      EpochW-1:0] epoch_q        [NumChannels];
+  logic           [       CellW-1:0] skip_q         [NumChannels];
   logic                              report_q       [NumChannels];
 
   // engine
@@ -178,13 +174,8 @@ module hfh_gap_drain #(
   logic                              out_pop;
 
   // pause
-  logic           [      StallW-1:0] stall_count_q  [   NumRings];
-  logic                              ring_holds_q   [   NumRings];
   logic                              paused         [NumChannels];
-  logic                              held           [NumChannels];
-  logic                              turn_due_q     [NumChannels];
-  logic           [       TurnW-1:0] turn_count_q;
-  logic           [     CreditW-1:0] credit_q       [NumChannels];
+  logic                              waiting        [NumChannels];
 
   logic                              ready_channel  [NumChannels];
   logic                              pick_found;
@@ -198,6 +189,9 @@ module hfh_gap_drain #(
   logic           [      CellsW-1:0] return_left;
   logic           [   PositionW-1:0] return_mask;
   logic                              return_packet;
+  logic                              return_engine;
+  logic                              return_end;
+  logic                              return_drop;
 
   logic                              report_valid_q;
   hfh_gap_event_t                    report_event_q;
@@ -206,82 +200,27 @@ module hfh_gap_drain #(
 
   assign inflight = 2'(tag_valid_q[0]) + 2'(tag_valid_q[1]);
 
-  // A ring holds drains while it is backlogged and has host space, unless it has gone
-  // StallLimit cycles backlogged without writing a record. The first record lets it hold again.
-  for (genvar r = 0; r < NumRings; r++) begin : gen_ring_pause
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        stall_count_q[r] <= '0;
-        ring_holds_q[r]  <= 1'b0;
-      end else begin
-        if (ring_record_i[r] || !ring_backlog_i[r]) begin
-          stall_count_q[r] <= '0;
-        end else if (stall_count_q[r] != StallW'(StallLimit)) begin
-          stall_count_q[r] <= stall_count_q[r] + 1'b1;
-        end
-        ring_holds_q[r] <= ring_backlog_i[r] && space_ok_i[r] &&
-            (ring_record_i[r] || stall_count_q[r] != StallW'(StallLimit));
-      end
-    end
-  end
+  // drain pause, by ring backlog with credits and turns
+  hfh_gap_pause #(
+      .CFG(CFG)
+  ) u_pause (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .subscription_i  (subscription_i),
+      .ring_backlog_i  (ring_backlog_i),
+      .space_ok_i      (space_ok_i),
+      .ring_record_i   (ring_record_i),
+      .take_i          (engine_take),
+      .take_channel_i  (channel_q),
+      .append_i        (append_valid_i && append_bank_i == bank_q[append_channel_i]),
+      .append_channel_i(append_channel_i),
+      .append_cells_i  (append_cells_i),
+      .waiting_i       (waiting),
+      .paused_o        (paused)
+  );
 
-  // A held channel with cells waiting gets one drain turn in every PauseTurn cycles, so a drain
-  // behind a ring that keeps writing records but stays backlogged still finishes. The turn ends
-  // at the first cell the engine takes, and the engine then completes that item and leaves.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      turn_count_q <= '0;
-    end else begin
-      turn_count_q <= turn_count_q + 1'b1;
-    end
-  end
-
-  for (genvar c = 0; c < NumChannels; c++) begin : gen_pause
-    always_comb begin
-      held[c] = 1'b0;
-      for (int unsigned r = 0; r < NumRings; r++) begin
-        if (subscription_i[c].ring_mask[r] && ring_holds_q[r]) begin
-          held[c] = 1'b1;
-        end
-      end
-      paused[c] = held[c] && !turn_due_q[c] && credit_q[c] == '0;
-    end
-
-    // Cells that join the current list of a held channel are credited, and each cell the engine
-    // takes spends one, so the pause holds back what the list held and never what arrives behind
-    // it. Otherwise a channel that overloads its own ring would hold its live messages in the
-    // buffer until the quota refuses them.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        credit_q[c] <= '0;
-      end else begin
-        logic [CreditW:0] credit;
-        credit = {1'b0, credit_q[c]};
-        if (engine_take && channel_q == ChannelAddrW'(c) && credit != '0) begin
-          credit = credit - 1'b1;
-        end
-        if (append_valid_i && append_channel_i == ChannelAddrW'(c) && append_bank_i == bank_q[c]) begin
-          credit = credit + (CreditW + 1)'(append_cells_i);
-        end
-        if (!held[c]) begin
-          credit_q[c] <= '0;
-        end else if (credit[CreditW]) begin
-          credit_q[c] <= '1;
-        end else begin
-          credit_q[c] <= credit[CreditW-1:0];
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        turn_due_q[c] <= 1'b0;
-      end else if (engine_take && channel_q == ChannelAddrW'(c)) begin
-        turn_due_q[c] <= 1'b0;
-      end else if (turn_count_q == '1) begin
-        turn_due_q[c] <= held[c] && list_valid_q[c][bank_q[c]];
-      end
-    end
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_ready
+    assign waiting[c] = list_valid_q[c][bank_q[c]];
 
     always_comb begin
       ready_channel[c] = list_valid_q[c][bank_q[c]] && !paused[c] &&
@@ -443,21 +382,25 @@ module hfh_gap_drain #(
   // returned cells become flits and are freed
   always_comb begin
     logic [ProfileW-1:0] profile;
-    returned            = tag_valid_q[1];
-    returned_tag        = tag_q[1];
-    profile             = channel_profile_i[returned_tag.channel];
-    return_mask         = position_mask(profile_i[profile].sequence_bytes);
-    return_packet       = profile_i[profile].packet_sequencing;
-    return_first        = left_q == '0;
-    return_left         = return_first ? item_cells(cell_data_i.desc.length) - 1'b1 : left_q - 1'b1;
+    returned = tag_valid_q[1];
+    returned_tag = tag_q[1];
+    profile = channel_profile_i[returned_tag.channel];
+    return_mask = position_mask(profile_i[profile].sequence_bytes);
+    return_packet = profile_i[profile].packet_sequencing;
+    return_first = left_q == '0;
+    return_left = return_first ? item_cells(cell_data_i.desc.length) - 1'b1 : left_q - 1'b1;
+    return_engine = returned && !returned_tag.walker;
+    return_end          = return_left == '0 && (!return_packet ||
+        (return_first ? cell_data_i.desc.last_in_packet : item_q.last_in_packet));
+    return_drop = skip_q[returned_tag.channel] != '0;
 
-    out_new             = '0;
-    out_new.channel     = returned_tag.channel;
-    out_new.list_end    = returned_tag.list_end;
-    out_new.flit.sop    = return_first;
-    out_new.flit.eop    = return_left == '0;
+    out_new = '0;
+    out_new.channel = returned_tag.channel;
+    out_new.list_end = returned_tag.list_end;
+    out_new.flit.sop = return_first;
+    out_new.flit.eop = return_left == '0;
     out_new.flit.urgent = 1'b0;
-    out_new.flit.data   = cell_data_i.data;
+    out_new.flit.data = cell_data_i.data;
     if (return_first) begin
       out_new.flit.item.kind            = KIND_MESSAGE;
       out_new.flit.item.channel         = channel_field(returned_tag.channel);
@@ -476,7 +419,7 @@ module hfh_gap_drain #(
     end else begin
       out_new.flit.item = item_q;
     end
-    out_push = returned && !returned_tag.walker;
+    out_push = return_engine && !return_drop;
 
     cell_free_valid_o = returned;
     cell_free_o.address = returned_tag.address;
@@ -487,7 +430,7 @@ module hfh_gap_drain #(
     if (!rst_ni) begin
       left_q <= '0;
       item_q <= '0;
-    end else if (out_push) begin
+    end else if (return_engine) begin
       left_q <= return_left;
       item_q <= out_new.flit.item;
     end
@@ -607,6 +550,7 @@ module hfh_gap_drain #(
         bank_q[c]       <= 1'b0;
         position_q[c]   <= '0;
         epoch_q[c]      <= '0;
+        skip_q[c]       <= '0;
         report_q[c]     <= 1'b0;
       end else begin
         logic bank;
@@ -634,6 +578,7 @@ module hfh_gap_drain #(
               !(active_q && channel_q == ChannelAddrW'(c))) begin
             position_q[c] <= append_position_i;
             epoch_q[c]    <= append_epoch_i;
+            skip_q[c]     <= append_skip_i;
           end
           valid[append_bank_i] = 1'b1;
         end
@@ -643,21 +588,25 @@ module hfh_gap_drain #(
           report_q[c] <= 1'b0;
         end
 
-        if (returned && !returned_tag.walker && returned_tag.channel == ChannelAddrW'(c) &&
-            return_left == '0 && (!return_packet || (return_first ?
-            cell_data_i.desc.last_in_packet : item_q.last_in_packet))) begin
+        // positions below a cut are walked and freed but not sent
+        if (return_engine && returned_tag.channel == ChannelAddrW'(c) && return_end) begin
           position_q[c] <= (position_q[c] + One) & return_mask;
+          if (skip_q[c] != '0) begin
+            skip_q[c] <= skip_q[c] - 1'b1;
+          end
         end
 
         if (flushed) begin
           valid = valid & ~flush_banks_i;
           report_q[c] <= 1'b0;
+          skip_q[c]   <= '0;
         end
 
         if (swapped) begin
           bank_q[c]     <= !bank;
           position_q[c] <= swap_position_i;
           epoch_q[c]    <= swap_epoch_i;
+          skip_q[c]     <= '0;
           report_q[c]   <= 1'b0;
         end
 
@@ -708,6 +657,18 @@ module hfh_gap_drain #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       swap_valid_i |-> !list_valid_q[swap_channel_i][bank_q[swap_channel_i]] &&
           !(active_q && channel_q == swap_channel_i));
+
+  // the run of a cut keeps at least one position, so its last item is always sent and reported
+  cut_keeps_list_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      return_engine && return_drop |-> !returned_tag.list_end);
+
+  // a cut starts a list afresh, so its positions count from the run's first one
+  cut_starts_list_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      append_valid_i && append_skip_i != '0 |-> !list_valid_q[append_channel_i][append_bank_i] &&
+          append_bank_i == bank_q[append_channel_i] &&
+          !(active_q && channel_q == append_channel_i));
 
   no_read_while_links_pending_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) engine_want |-> !link_busy_i);

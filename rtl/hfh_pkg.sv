@@ -381,9 +381,16 @@ package hfh_pkg;
     logic [ProvisionalW-1:0] first;
     logic [ProvisionalW-1:0] last;
     logic [PositionW-1:0]    position;
+    logic [CellW-1:0]        skip;
     logic [EpochW-1:0]       epoch;
     logic [TickW-1:0]        ticks;
   } hfh_gap_cmd_t;
+
+  // head and tail cell of a chain in hfh_buf
+  typedef struct packed {
+    logic [CellW-1:0] head;
+    logic [CellW-1:0] tail;
+  } hfh_chain_t;
 
   // gap to seq
   typedef enum logic {

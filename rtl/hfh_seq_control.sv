@@ -177,36 +177,17 @@ module hfh_seq_control
                 ns.expected = st.cut;
                 ns.high     = position_below(high, st.cut, mask_i) ? st.cut : high;
               end
-            end else if (after == st.cut) begin
+            end else begin
+              // The run reaches past the cut, so hfh_gap drops its positions below the cut as
+              // the drain walks them and the rest drains from E = q + 1.
               ns.cutting            = 1'b0;
               ns.expected           = next;
               ns.draining           = 1'b1;
               command_valid_o[0]    = 1'b1;
               command_o[0].op       = GAP_DRAIN;
               command_o[0].slot     = {st.bank, st.gaps[0].slot};
-              command_o[0].position = st.cut;
-            end else begin
-              // A run cannot be cut inside hfh_gap, so the run that straddles the cut is
-              // discarded and its part above the cut is reported lost.
-              ns.cutting = 1'b0;
-              ns.expected = st.cut;
-              command_valid_o[0] = 1'b1;
-              command_o[0].op = GAP_DISCARD;
-              command_o[0].place = PLACE_APPEND;
-              command_o[0].slot = {st.bank, st.gaps[0].slot};
-              ns.gaps = insert_gap(
-                ns.gaps,
-                0,
-                '{
-                    valid: 1'b1,
-                    dormant: 1'b0,
-                    state: GAP_LOST,
-                    slot: st.gaps[0].slot,
-                    start: tick_count_i,
-                    first: st.cut,
-                    last: (next - One) & mask_i
-                }
-              );
+              command_o[0].position = after;
+              command_o[0].skip     = CellW'((st.cut - after) & mask_i);
             end
           end
         end else if (st.synced && !st.draining && st.gaps[0].valid
@@ -351,5 +332,31 @@ module hfh_seq_control
     endcase
     state_o = ns;
   end
+
+`ifndef SYNTHESIS
+  // A close must free the slot it names, so no later event can close the same gap again and
+  // free the request context of a newer gap in that slot.
+  function automatic logic slot_open(input gaps_t gaps, input logic [GapW-1:0] slot);
+    logic found;
+    found = 1'b0;
+    for (int unsigned i = 0; i < NumGaps; i++) begin
+      if (gaps[i].valid && gaps[i].slot == slot) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  always_comb begin
+    if (recov_valid_o && recov_o.kind == RECOV_CLOSED) begin
+      close_frees_its_slot_a :
+      assert final (slot_open(
+          state_i.gaps, recov_o.slot
+      ) && !slot_open(
+          state_o.gaps, recov_o.slot
+      ));
+    end
+  end
+`endif
 
 endmodule

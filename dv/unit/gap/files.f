@@ -5,6 +5,10 @@ rtl/hfh_buf_bank.sv
 rtl/hfh_buf_quota.sv
 rtl/hfh_buf.sv
 rtl/hfh_gap_timer.sv
+rtl/hfh_gap_pause.sv
 rtl/hfh_gap_drain.sv
+rtl/hfh_gap_place.sv
+rtl/hfh_gap_link.sv
+rtl/hfh_gap_provisional.sv
 rtl/hfh_gap.sv
 dv/unit/gap/tb_gap.sv

@@ -160,10 +160,14 @@ module tb_gap;
     longint origin;
     int epoch;
     int length;
+    bit first;
+    bit last;
   } item_t;
 
   item_t due[NumChannels][$];
   int cells_held[NumChannels];
+  bit packet_channel[NumChannels];
+  int dropped_count = 0;
   int in_flight_allowance[NumChannels];
   bit flushed[NumChannels];
   longint drained_last[NumChannels];
@@ -182,7 +186,8 @@ module tb_gap;
   // drivers: one hold or command at a time per lane
   task automatic send_hold(input int lane, input hfh_place_e place, input int channel,
                            input bit port, input int slot, input int slot_next, input int epoch,
-                           input longint position, input int length);
+                           input longint position, input int length, input bit first = 1'b1,
+                           input bit last = 1'b1);
     int flits = flits_of(length);
     for (int beat = 0; beat < flits; beat++) begin
       @(negedge clk);
@@ -205,8 +210,8 @@ module tb_gap;
       hold[lane].flit.item.timestamp = TimeW'(position * 7 + channel);
       hold[lane].flit.item.length = LengthW'(length);
       hold[lane].flit.item.epoch = EpochW'(epoch);
-      hold[lane].flit.item.first_in_packet = 1'b1;
-      hold[lane].flit.item.last_in_packet = 1'b1;
+      hold[lane].flit.item.first_in_packet = first;
+      hold[lane].flit.item.last_in_packet = last;
       hold[lane].flit.item.packet_flits = PacketFlitsW'(flits);
       hold[lane].flit.data = beat_of(channel, position, beat);
       if (beat == 0) begin
@@ -255,7 +260,16 @@ module tb_gap;
   endfunction
 
   function automatic item_t item_of(input longint position, input int epoch, input int length);
-    return '{position: position, origin: position, epoch: epoch, length: length};
+    return
+    '{
+        position: position,
+        origin: position,
+        epoch: epoch,
+        length: length,
+        first: 1'b1,
+        last: 1'b1
+    }
+    ;
   endfunction
 
   // model of placements
@@ -307,6 +321,39 @@ module tb_gap;
       item.position = position + i;
       item.epoch = epoch;
       due[channel].push_back(item);
+    end
+    runs[channel][slot].delete();
+  endtask
+
+  // one message of a packet held in a run, numbered by origin, which sets its data
+  task automatic hold_packet_message(input int channel, input int slot, input longint origin,
+                                     input int length, input bit first, input bit last);
+    item_t item = item_of(origin, 1, length);
+    send_hold(lane_of(channel), PLACE_APPEND, channel, 0, slot, 0, 1, origin, length, first, last);
+    item.first = first;
+    item.last  = last;
+    runs[channel][slot].push_back(item);
+  endtask
+
+  // The run drains from position, and the drain engine drops its items below position + skip. A
+  // position counts one message, or in packet sequencing one packet that ends at last_in_packet.
+  task automatic cut_run(input int channel, input int slot, input int epoch, input longint position,
+                         input int skip);
+    hfh_gap_cmd_t command = command_of(GAP_DRAIN, channel, slot, epoch);
+    longint at = position;
+    command.position = PositionW'(position);
+    command.skip = CellW'(skip);
+    send_command(lane_of(channel), command);
+    foreach (runs[channel][slot][i]) begin
+      item_t item = runs[channel][slot][i];
+      if (at >= position + skip) begin
+        item.position = at;
+        item.epoch = epoch;
+        due[channel].push_back(item);
+      end else begin
+        dropped_count++;
+      end
+      if (!packet_channel[channel] || item.last) at++;
     end
     runs[channel][slot].delete();
   endtask
@@ -367,6 +414,9 @@ module tb_gap;
               int'(drain_flit[l].item.length) != want.length ||
               int'(drain_flit[l].item.index) != int'(want.origin % 5) ||
               drain_flit[l].item.timestamp != TimeW'(want.origin * 7 + c) ||
+              drain_flit[l].item.first_in_packet != want.first ||
+              drain_flit[l].item.last_in_packet != want.last ||
+              drain_flit[l].item.packet_mode != packet_channel[c] ||
               drain_flit[l].item.kind != KIND_MESSAGE || drain_flit[l].item.line != LINE_B)
             fail($sformatf(
                  "channel %0d drained position %0d epoch %0d length %0d, model position %0d epoch %0d length %0d",
@@ -461,8 +511,10 @@ module tb_gap;
       profile[p] = '0;
       profile[p].sequence_bytes = 4'd8;
     end
+    profile[1].packet_sequencing = 1'b1;
     for (int c = 0; c < NumChannels; c++) begin
-      channel_profile[c] = '0;
+      packet_channel[c] = c % LaneChannels == 6;
+      channel_profile[c] = packet_channel[c] ? ProfileW'(1) : '0;
       subscription[c] = '0;
       subscription[c].ring_mask = 16'(1 << (c % NumRings));
       channel_cfg[c] = '0;
@@ -554,6 +606,67 @@ module tb_gap;
       base += 100;
     end
 
+    // snapshot cuts in message sequencing: the run's items below the cut are walked and freed, and
+    // the rest drains from the cut, including a cut that leaves only the last item
+    for (int k = 0; k < 8; k++) begin
+      automatic int channel = 5 + LaneChannels * (k % 2);
+      automatic int count = 2 + k;
+      automatic int skip = (k % 3 == 2) ? count - 1 : 1 + k / 2;
+      for (int i = 0; i < count; i++)
+      hold_to_run(channel, k % 4, base + 60 + i, 1 + $urandom_range(0, 300));
+      cut_run(channel, k % 4, 30 + k, base, skip);
+      settle($sformatf("cut of %0d of %0d items", skip, count));
+      expect_report(channel, base + count - 1);
+      base += 100;
+    end
+
+    // cuts on four channels of a lane at once while the output is slow, behind a drain of another
+    // channel that is still long
+    drain_percent = 15;
+    for (int i = 0; i < 6; i++) hold_to_drain(2, 12, base + i, 1 + $urandom_range(0, 200));
+    for (int c = 0; c < 4; c++) begin
+      for (int i = 0; i < 5; i++)
+      hold_to_run(LaneChannels + c, 3, base + 40 + i, 1 + $urandom_range(0, 250));
+      for (int i = 0; i < 4; i++) hold_to_run(c + 3, 1, base + 40 + i, 1 + $urandom_range(0, 250));
+    end
+    for (int c = 0; c < 4; c++) begin
+      cut_run(LaneChannels + c, 3, 50 + c, base + 10, 1 + c);
+      cut_run(c + 3, 1, 60 + c, base + 10, 3 - c);
+    end
+    drain_percent = 100;
+    settle("cuts on four channels of each lane");
+    for (int c = 0; c < 4; c++) begin
+      expect_report(LaneChannels + c, base + 14);
+      expect_report(c + 3, base + 13);
+    end
+    base += 100;
+
+    // snapshot cuts in packet sequencing: whole packets below the cut are dropped, including a
+    // run that starts inside a packet, whose first messages count as that packet
+    for (int k = 0; k < 6; k++) begin
+      automatic int channel = 6 + LaneChannels * (k % 2);
+      automatic int packets = 2 + k % 3;
+      automatic int skip = 1 + k % packets;
+      automatic int origin = int'(base) + 50;
+      if (k >= 3) begin
+        hold_packet_message(channel, 2, origin++, 40, 1'b0, 1'b0);
+        hold_packet_message(channel, 2, origin++, 90, 1'b0, 1'b1);
+        packets++;
+      end
+      for (int j = packets - (k >= 3 ? 1 : 0); j > 0; j--) begin
+        automatic int messages = 1 + $urandom_range(0, 3);
+        for (int m = 0; m < messages; m++)
+        hold_packet_message(channel, 2, origin++, 1 + $urandom_range(0, 200), m == 0,
+                            m == messages - 1);
+      end
+      skip = skip < packets ? skip : packets - 1;
+      cut_run(channel, 2, 70 + k, base, skip);
+      settle($sformatf("packet cut of %0d of %0d packets", skip, packets));
+      expect_report(channel, base + packets - 1);
+      base += 100;
+    end
+    if (dropped_count == 0) fail("no cut dropped an item");
+
     // the flushed channels take new lists afterwards
     for (int c = 0; c < 2 * LaneChannels; c++) hold_to_drain(c, 9, base, 80);
     settle("after the flushes");
@@ -561,8 +674,9 @@ module tb_gap;
 
     if (int'(committed_cells) != 2 * LaneChannels * 512)
       fail($sformatf("committed count %0d at rest", committed_cells));
-    $display("%0d items drained, %0d items of flushed channels left the output queue",
-             drained_count, late_items);
+    $display(
+        "%0d items drained, %0d dropped below cuts, %0d items of flushed channels left the output queue",
+        drained_count, dropped_count, late_items);
     $display("TEST PASSED");
     $finish;
   end

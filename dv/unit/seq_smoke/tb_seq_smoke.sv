@@ -524,8 +524,17 @@ module tb_seq_smoke;
           end
           GAP_DRAIN: begin
             check_chain("drain", longint'(gap_cmd.position), run[ch*8+int'(gap_cmd.slot)]);
+            // a snapshot cut drops the first skip positions of the run, freeing their cells
+            if (int'(gap_cmd.skip) >= run[ch*8+int'(gap_cmd.slot)].size() && gap_cmd.skip != '0) begin
+              $fatal(1, "cut of %0d positions from a run of %0d", gap_cmd.skip,
+                     run[ch*8+int'(gap_cmd.slot)].size());
+            end
+            for (int k = 0; k < int'(gap_cmd.skip); k++) begin
+              void'(run[ch*8+int'(gap_cmd.slot)].pop_front());
+              cells_used--;
+            end
             if (drain_list[target].size() == 0 && target == current_list(ch)) begin
-              drain_next[ch] = longint'(gap_cmd.position);
+              drain_next[ch] = longint'(gap_cmd.position) + longint'(gap_cmd.skip);
             end
             foreach (run[ch*8+int'(gap_cmd.slot)][i]) begin
               drain_list[target].push_back(run[ch*8+int'(gap_cmd.slot)][i]);
@@ -972,13 +981,12 @@ module tb_seq_smoke;
                 $fatal(1, "GAP item [%0d, %0d] of channel %0d, expected it at %0d",
                        out_item.position, out_item.position_last, c, expected_position[c]);
               end
-              // a snapshot end discards a held run that straddles q + 1 and reports it lost
               for (
                   longint q = longint'(out_item.position);
                   q <= longint'(out_item.position_last);
                   q++
               ) begin
-                if (c != SnapChannel && intact.exists(key(c, q)) && intact[key(c, q)] != '0) begin
+                if (intact.exists(key(c, q)) && intact[key(c, q)] != '0) begin
                   $fatal(1, "position %0d of channel %0d reported lost, intact copies %b", q, c,
                          intact[key(c, q)]);
                 end
