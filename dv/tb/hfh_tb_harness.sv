@@ -153,6 +153,7 @@ module hfh_tb_harness;
   int pointer_ring[int];
   logic [31:0] pointer_value[int];
   longint last_aw_cycle = 0;
+  bit relaxed[HostRings];
 
   initial begin
     for (int p = 0; p < Ports; p++) begin
@@ -160,6 +161,7 @@ module hfh_tb_harness;
       mac_axis[p] = '0;
     end
     for (int r = 0; r < HostRings; r++) begin
+      relaxed[r] = 0;
       irq_enabled[r] = 0;
       irq_armed[r] = -1;
       irq_responses[r] = 0;
@@ -509,14 +511,51 @@ module hfh_tb_harness;
     end while (busy);
   endtask
 
-  // waits until the MACs are done and no write has been issued for quiet cycles
+  // The quiet time counts from the later of the last AW and the end of the MAC traffic, because
+  // an AW long before the traffic ended would otherwise let a late burst pass unseen. The block
+  // then confirms under QUIESCE that no write is outstanding, and a write issued meanwhile or
+  // released when QUIESCE clears starts the wait again.
   task automatic wait_quiet(input int quiet = 2000);
+    longint start;
     wait_macs();
-    while (cycle - last_aw_cycle < longint'(quiet) || !host.quiet() || !lite.idle()) @(posedge clk);
+    start = cycle;
+    forever begin
+      logic [31:0] control;
+      logic [31:0] status;
+      int polls = 0;
+      longint checked;
+      while (cycle - (last_aw_cycle > start ? last_aw_cycle : start) < longint'(quiet) ||
+             !host.quiet() || !lite.idle())
+      @(posedge clk);
+      checked = cycle;
+      reg_read(GlobalControl, control);
+      reg_write(GlobalControl, control | 32'h2);
+      do begin
+        reg_read(GlobalStatus, status);
+        if (++polls > 1000) fail("STATUS.IDLE stays clear under QUIESCE");
+      end while (!status[0]);
+      reg_write(GlobalControl, control);
+      wait_cycles(64);
+      if (last_aw_cycle < checked && host.quiet()) break;
+      start = cycle;
+    end
+    while (!lite.idle()) @(posedge clk);
   endtask
 
+  task automatic relax_ring(input int ring, input bit on = 1);
+    relaxed[ring] = on;
+    hfh_top_relaxed(ring, int'(on));
+  endtask
+
+  // A relaxed ring accepts a missing stretch only behind a delivery GAP record that names it,
+  // so at the final check every record still missing fails, as in an exact ring.
   task automatic check_records(input bit final_check);
-    int errors = hfh_top_check(cycle, int'(final_check));
+    int errors = hfh_top_check(cycle, 0);
+    if (errors == 0 && final_check) begin
+      for (int r = 0; r < HostRings; r++) if (relaxed[r]) hfh_top_relaxed(r, 0);
+      errors = hfh_top_check(cycle, 1);
+      for (int r = 0; r < HostRings; r++) if (relaxed[r]) hfh_top_relaxed(r, 1);
+    end
     if (errors != 0) fail($sformatf("%0d records differ from the reference model", errors));
   endtask
 

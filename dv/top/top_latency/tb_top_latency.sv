@@ -87,7 +87,7 @@ module tb_top_latency;
       h.set_profile_mold(Profile);
       for (int r = 0; r < 16; r++) begin
         h.set_ring(r, 18);
-        hfh_top_relaxed(r, 1);
+        h.relax_ring(r);
       end
       for (int c = 0; c < Channels; c++) begin
         automatic int pair = c / 32;

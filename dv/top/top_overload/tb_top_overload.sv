@@ -89,7 +89,7 @@ module tb_top_overload;
       h.set_channel(HotChannel, Profile, h.ArbAOnly, 2000, h.RecoverNone, 3, 16, 128);
       for (int r = 0; r < HotRings; r++) begin
         h.subscribe(r, HotChannel, 1, 0);
-        hfh_top_relaxed(r, 1);
+        h.relax_ring(r);
       end
       hfh_top_session(HotChannel, 64'h4f56_4552_0000_0000, 16'h0);
       next_sequence[HotChannel] = 1;
@@ -123,8 +123,6 @@ module tb_top_overload;
         h.show_ring(r);
       end
       send(0, HotChannel, TailMessages, MessageBytes, 200);
-      // wait_quiet counts from the last AW, which the idle time before the packet has already
-      // left behind, so the packet's own records are given time to be written first
       h.wait_macs();
       h.wait_cycles(2000);
       h.wait_quiet();

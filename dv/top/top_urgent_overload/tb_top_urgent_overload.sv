@@ -87,7 +87,7 @@ module tb_top_urgent_overload;
         hfh_top_session(c, 64'h5552_4700_0000_0000 | longint'(c), 16'h0);
         next_sequence[c] = 1;
       end
-      for (int r = 0; r < HotRings; r++) hfh_top_relaxed(r, 1);
+      for (int r = 0; r < HotRings; r++) h.relax_ring(r);
       for (int q = 0; q < QuietChannels; q++) begin
         automatic int channel = HotChannels + q;
         h.map_group(quiet_port(q), group_of(channel), 38000 + channel, channel, h.LineA);
@@ -124,8 +124,6 @@ module tb_top_urgent_overload;
         h.show_ring(r);
       end
       for (int c = 0; c < HotChannels; c++) send(hot_port(c), c, TailMessages, MessageBytes, 200);
-      // wait_quiet counts from the last AW, which the idle time before the packet has already
-      // left behind, so the packet's own records are given time to be written first
       h.wait_macs();
       h.wait_cycles(2000);
       h.wait_quiet();
