@@ -39,7 +39,9 @@ publish times                                        each publish is traced to o
 The exact comparison requires each ring's records of a channel to equal the model's list. The
 relaxed comparison accepts the model's list with stretches removed, where each removed stretch is
 replaced by one delivery-drop GAP record that names exactly the missed positions and comes just
-before the next record of the channel. Tests state which comparison applies to which rings.
+before the next record of the channel. A stretch at the end of the list has no next record and
+fails the final check, so a test that relaxes a ring sends a last packet on each of its channels.
+Tests state which comparison applies to which rings.
 At the top level the checker also applies a rule of its own to feeds of one session (the first
 packet that closes synchronizes the channel behind a SESSION record, positions then follow in
 order, copies are judged in arrival order and a gap whose window expires with recovery mode NONE
@@ -73,13 +75,15 @@ dv/ref/hfh_ref_top.c.
    * - consumer, one per ring
      - reads writebacks, parses records from the read pointer to the published pointer, returns READ_POINTER at a set rate, and can stop
    * - recovery server
-     - reads request records from ring 16, answers on recovery_axis_i after a set delay within the credit and flags LAST, and can lose, delay past the timeout, repeat a stale generation, answer part of a range, or serve snapshots
+     - reads request records from ring 16, answers on recovery_axis_i after a set delay within the credit and flags LAST, and can lose, delay past the timeout, repeat a stale generation, answer part of a range or a set number of messages, answer with a heartbeat alone, or serve snapshots
    * - AXI4-Lite driver
      - register accesses with random gaps between AW and W, and the driver tasks
    * - checker
      - model comparison, relaxed rules, ring stream checks, drop counts, latency and fairness measurement
    * - watchdog
      - a cycle limit per test, which fails the test
+   * - quiet wait
+     - waits for the MACs to finish, then for 2,000 cycles without an AW counted from the later of the last AW and the end of the MAC traffic, then sets QUIESCE until STATUS.IDLE reads 1 and clears it, and starts again if a write was issued meanwhile
 
 The driver tasks are the customer's calls, and every call is passed to the model as well.
 
@@ -214,6 +218,8 @@ The remaining top-level tests cover the corner cases and the review findings.
      - a session change with A and B skewed, both orders
    * - top_quota_change
      - one channel holds 1,600 cells behind a gap, a second channel's reservation raise to one cell beyond the total less COMMITTED_CELLS is refused (SLVERR, ERROR_STATUS.RESERVE) and one to exactly that figure is taken, after which the first channel is refused and the second is granted within its reservation with the pool at the total; the reservation is then lowered and COMMITTED_CELLS follows the use down (design review D7)
+   * - top_quota_lower
+     - a channel filled behind a gap by both lines back to back with alternate packets of 24-byte messages, so its lane holds close to one message per cycle, has its cap lowered to 0 above a reservation of 16 cells, and a second channel has its reservation lowered from 4,096 to 16 cells with no cap. From 16 cycles after COMMIT.PENDING clears, CELLS_USED stays put for 4,000 cycles while REFUSED rises. The channels are then disabled and CELLS_USED reads 0
    * - top_back_to_back
      - the same frames of 59 24-byte messages (about 1,500 bytes) on both lines of a pair back to back at line rate, B level with A, 3 cycles behind and 5 cycles ahead; every message delivered once and in order under the RTL assertions, latency from the last byte to the AW reported
    * - top_corrupt_frame
@@ -260,6 +266,18 @@ stays small.
      - one lane's recovery saturated while the other lane recovers: a 3,000-message gap on lane 0 under line traffic, larger than one credit, so the lane asks again for what is left after each answer, while an A_ONLY channel of lane 1 loses 2% of its packets. Both channels end with every message once and in order and LOST 0, lane 0 makes several requests, and at least one request of lane 1 is read between the first and the last request of lane 0
    * - recov_server_faults
      - 1,000 positions with 10% of packets lost on both lines, while the recovery server drops 20% of its answers, sends 30% past the timeout, repeats 30% after up to 2,000 cycles and spreads the rest over 200 to 2,500 cycles, so answers of different gaps overtake each other. Every position is delivered once in order or named by a GAP record counted in LOST. At the end the feed repeats its heartbeat while idle, because a position refused for want of a fifth gap is named only by a later message or heartbeat
+   * - recov_many_outstanding
+     - 32 channels over both lanes lose the same 10-message packet on both lines at once, and the server answers each request after 3 us. Counted at the host from the request records read and the response frames flagged LAST, at least 16 requests are outstanding at once, and every message arrives once and in order with no GAP record
+   * - recov_snapshot_cut_boundary
+     - a snapshot whose sequence q = 35 ends the first of the packets 31 to 35 and 36 to 50 held behind the gap [21, 30]. The held messages above q are delivered after SNAP_END as MESSAGE records, with no GAP record
+   * - recov_snapshot_cut_inside
+     - the same with q = 33, inside the packet 31 to 35
+   * - recov_close_reuse
+     - eight rounds of a snapshot that straddles its held run, each opening a new gap [51, 55] 16 cycles later than the round before against the first frame of the snapshot. The new gap is recovered once and in order on every round, any GAP record lies inside the straddled run, and no answer is dropped for its context or generation
+   * - recov_empty_last
+     - the first answer to a request is a heartbeat alone in a frame flagged LAST. The gap is asked for again before a request timeout of 50 ticks could have expired (49 tick periods after the first request was read), with TIMEOUTS 0, and the second answer fills it
+   * - recov_lost_bound
+     - 24 channels each hold a head gap of 60 positions that the server fills one message per answer, so it is never lost, and three single lost positions behind it whose requests are never answered. Once 40 requests have timed out, a new gap on a channel of each lane is asked for within 40 ticks and recovered. The head gaps are then answered whole, and each lost position is named by its own GAP record with LOST 3 per channel
    * - gap_ab_loss
      - independent loss on each line filled inside the gap window, one to four gaps held and drained, the fifth gap refused
    * - gap_exhaust

@@ -288,6 +288,7 @@ package hfh_tb_recov_pkg;
     int extend_below = 0;
     int extend_above = 0;
     int messages_per_frame = 12;
+    int answer_limit = 0;
     int snapshot_extra = 0;
     bit cut_snapshot = 0;
     hfh_tb_response queue[$];
@@ -300,6 +301,8 @@ package hfh_tb_recov_pkg;
     longint dropped = 0;
     longint late = 0;
     longint duplicated = 0;
+    longint answers_ended = 0;
+    int most_outstanding = 0;
     longint channel_requests[MaxChannels];
     longint snapshot_requests[MaxChannels];
     longint snapshot_of[MaxChannels];
@@ -388,6 +391,8 @@ package hfh_tb_recov_pkg;
       index = requests.size() - 1;
       channel_requests[request.channel]++;
       if (request.kind != RequestRetransmit) snapshot_requests[request.channel]++;
+      if (requests.size() - answers_ended - dropped > most_outstanding)
+        most_outstanding = int'(requests.size() - answers_ended - dropped);
       if (!hold) answer_random(index, cycle);
     endfunction
 
@@ -442,6 +447,7 @@ package hfh_tb_recov_pkg;
       bit snapshot = request.kind != RequestRetransmit;
       longint snap_sequence;
       int frames = 0;
+      int answered_messages = 0;
       hfh_tb_response pending[$];
       answers++;
       if (request.kind == RequestSnapshot)
@@ -454,7 +460,8 @@ package hfh_tb_recov_pkg;
         int count = 0;
         int packet_bytes = FeedHeaderBytes;
         hfh_tb_response frame;
-        while (count < messages_per_frame && position + count <= stop && feed.known(
+        while (count < messages_per_frame && (answer_limit == 0 || answered_messages + count <
+                                              answer_limit) && position + count <= stop && feed.known(
             request.channel, request.session, position + count
         )) begin
           int length = feed.length_at(request.channel, position + count);
@@ -476,6 +483,7 @@ package hfh_tb_recov_pkg;
         frame.messages = count;
         used += frame.bytes.size();
         messages_sent[request.channel] += count;
+        answered_messages += count;
         pending.push_back(frame);
         position += count;
         frames++;
@@ -489,6 +497,17 @@ package hfh_tb_recov_pkg;
       foreach (pending[i]) last_answer.push_back(pending[i].messages);
       pending[$].bytes[3] = pending[$].bytes[3] | 8'(FlagLast);
       foreach (pending[i]) insert(pending[i]);
+    endfunction
+
+    // a heartbeat at the first requested position, alone in a frame flagged LAST
+    function automatic void answer_empty(input int index, input longint due);
+      hfh_tb_response frame = make_frame(requests[index], requests[index].first, 0, 0, 1, 0);
+      answers++;
+      frame.due = due;
+      frame.request = index;
+      frame.messages = 0;
+      fate[index] = $sformatf("empty answer due at %0d", due);
+      insert(frame);
     endfunction
 
     function automatic hfh_tb_response make_frame(input request_t request, input longint first,
@@ -529,6 +548,7 @@ package hfh_tb_recov_pkg;
         if (driven.tlast) begin
           busy = 0;
           frames_sent++;
+          if (active.request >= 0 && (active.bytes[3] & FlagLast) != 0) answers_ended++;
         end else begin
           beat++;
         end
