@@ -20,12 +20,12 @@ specification that state it.
      - One channel filled its port pair with 24-byte messages and A lost a packet. Each drained item needed a pipeline slot, but only 0.25 slots per cycle were free while new messages joined the run at 0.375, so the run grew until quota refusals broke recovery.
      - high
      - One event moves E across a whole run, and hfh_gap streams the drain list into free output cycles (Drain, Progress rules).
-     - gap_review, where a held run behind a port pair full of 24-byte messages drains at 0.630 items per cycle and shrinks by 0.247 items per cycle beyond its appends (seed 1, make test). gap_runs is not yet written
+     - gap_review, where a held run behind a port pair full of 24-byte messages drains at 0.630 items per cycle and shrinks by 0.247 items per cycle beyond its appends (seed 1, make test). The rate is measured at the top level only
    * - D2
      - A run drained its last cell just before the next message at E was held as a new run. No gap emptied after that, so nothing started its drain and the channel hung.
      - high
      - A draining flag sends messages at E to the open drain list, and it clears only when the last position placed is E - 1 (Drain).
-     - top_drain_append, where the next packet at E is held within two cycles of the run's last drained item in at least one of 32 rounds, and seq_drain_stranded_append; gap_runs and the pipeline model of make model are not yet written
+     - top_drain_append, where the next packet at E is held within two cycles of the run's last drained item in at least one of 32 rounds, seq_drain_stranded_append, and the pipeline model of make model, which checks that the draining flag clears only when the drain list and the output register hold nothing of the channel (Protocol models, Pipeline model). The top-level tests sweep the timing around the case and cannot show that the exact cycle was reached
    * - D3
      - In packet sequencing a ring whose queue freed in mid-packet got the tail of a packet without its head or a GAP record, and a quota refusal in mid-packet turned the other line's copy of the refused message into a duplicate.
      - high
@@ -60,7 +60,7 @@ specification that state it.
      - A 20,000-message response for lane 0 waited behind lane 0's ports, and lane 1's responses queued behind it in frame 4 until lane 1's channel exhausted its quota.
      - medium
      - Each lane has its own response buffer after frame 4, and each request's credit is reserved in the lane's buffer (Recovery).
-     - recov_lanes at the top level, where lane 0 recovers a 3,000-message gap under full line traffic while lane 1 recovers single lost packets with nothing lost or refused. The 20,000-message response of the case is not run, and recov_contexts is not yet written
+     - recov_lanes at the top level, where lane 0 recovers a 3,000-message gap under full line traffic while lane 1 recovers single lost packets with nothing lost or refused. The 20,000-message response of the case is not run
    * - D10
      - With both lines delivering the same large frames back to back, a lane saw 1.23 events per cycle and the last message of a 1,500-byte frame waited 22 to 31 cycles.
      - high
@@ -80,7 +80,7 @@ specification that state it.
      - A bit error in the session id or sequence number of a frame whose first messages were already released switched the channel to a false session or opened a gap to a false position, after which every real message was dropped.
      - high
      - Messages that would change the session, synchronize the channel or reach or pass H stay provisional until their packet closes, and hfh_frame closes every packet with a last or an aborted descriptor (Packet close, Session change).
-     - frame, seq_judge and top_corrupt_frame (not yet written)
+     - frame, seq_judge, and seq_corrupted_session_frame for a false session id at the top level. The top-level cases of a bit error in the sequence number and in a message are not written
    * - F2
      - B lagged A, A lost the last message of a session and changed session at once, so B's copy arrived as stale and the message was lost without a GAP record.
      - high
@@ -90,7 +90,7 @@ specification that state it.
      - Draining 2,304 recovered short messages to two rings needed 96 record bytes per cycle against 51.2, so the queues overflowed within about 275 cycles and dropped other channels' messages too.
      - high
      - hfh_fanout exports a backlog flag per ring, and hfh_gap pauses a drain for at most 2,048 cycles while a subscribed ring with host space is backlogged, never holding live messages (Progress rules).
-     - fanout and top_drain_pause (see D17); gap_runs is not yet written
+     - fanout and top_drain_pause (see D17). Neither observes the pause itself, because it cannot be seen at the ports
    * - F4
      - Two overloaded rings always held urgent GAP records, and because the urgent class is served first the other 14 rings fell below their guaranteed minimums.
      - high
@@ -100,7 +100,7 @@ specification that state it.
      - A tail gap kept growing after its context stored its range, and the responses filled only that range until the retries ran out, so the rest was marked lost without ever being requested.
      - high
      - After each response and timeout hfh_recov reads the gap's current range, the retry count restarts when positions were filled, and RECOV_LOST applies only to an unchanged range (Recovery).
-     - recov_grown_gap_rerequest and recov_retry (channel 3) at the top level, which stand for top_growing_gap, and recov_contexts is not yet written
+     - recov_grown_gap_rerequest and recov_retry (channel 3) at the top level, which stand for top_growing_gap
    * - F6
      - At 1 us write latency 64 slots allow one burst per five cycles, so with 16 low-latency rings each ring got a slot only every 80 cycles, beyond the 48-cycle target.
      - high
