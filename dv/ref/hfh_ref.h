@@ -392,10 +392,13 @@ int hfh_top_synced(int channel);
 int hfh_top_epoch(int channel);
 long long hfh_top_expected_position(int channel);
 long long hfh_top_records_matched(int ring);
+int hfh_top_unread(int ring, int channel);
 long long hfh_top_delivery_gaps(int ring);
 long long hfh_top_swaps(void);
 void hfh_top_warmup(long long cycle);
 int hfh_top_latency_count(void);
+void hfh_top_measured(int i, int *ring, int *channel, int *line, long long *position,
+                      long long *arrival, long long *aw_cycle);
 long long hfh_top_latency_at(int permille);
 long long hfh_top_latency_above(long long limit);
 

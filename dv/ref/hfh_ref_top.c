@@ -214,6 +214,16 @@ struct top_record {
   unsigned int offset;
 };
 
+/* one measured message record, for the stage monitor of the testbench */
+struct top_measured {
+  int ring;
+  int channel;
+  int line;
+  uint64_t position;
+  long long arrival;
+  long long aw_cycle;
+};
+
 struct top_list {
   struct top_record **entry;
   int head;
@@ -260,6 +270,8 @@ static struct {
   long long *latency;
   int latencies;
   int latency_capacity;
+  struct top_measured *measured;
+  int measured_capacity;
   long long warmup_cycle;
   long swaps;
   long long next_tick;
@@ -1352,13 +1364,24 @@ static int same_except(const struct top_record *a, const struct top_record *b, i
   return 1;
 }
 
-static void note_latency(const struct top_record *seen, int frame, int message) {
+static void note_latency(int ring, int channel, const struct top_record *seen, int frame,
+                         int message) {
   struct top_frame *f = &top.frame[frame];
   struct top_message *m = message_of(frame, message);
   long long arrival = f->beat_cycle[(f->payload_offset + m->end) / 16];
+  struct top_measured *entry;
   if (arrival < top.warmup_cycle) return;
+  top.measured = (struct top_measured *)top_grow(top.measured, &top.measured_capacity,
+                                                 top.latencies, sizeof(*top.measured));
   top.latency = (long long *)top_grow(top.latency, &top.latency_capacity, top.latencies,
                                       sizeof(*top.latency));
+  entry = &top.measured[top.latencies];
+  entry->ring = ring;
+  entry->channel = channel;
+  entry->line = f->line;
+  entry->position = m->position;
+  entry->arrival = arrival;
+  entry->aw_cycle = seen->aw_cycle;
   top.latency[top.latencies++] = seen->aw_cycle - arrival;
 }
 
@@ -1481,7 +1504,8 @@ static int compare_one(int ring, int channel) {
         top.dup_adjust[channel][actual]--;
         top.swaps++;
       }
-      if (want->kind == KIND_MESSAGE) note_latency(seen, matched->frame, matched->message);
+      if (want->kind == KIND_MESSAGE)
+        note_latency(ring, channel, seen, matched->frame, matched->message);
     } else if (!match_made(seen, want)) {
       report(ring, channel, seen, want,
              want->kind == KIND_SESSION ? "SESSION record differs"
@@ -1594,6 +1618,9 @@ long long hfh_top_expected_position(int channel) {
 
 long long hfh_top_records_matched(int ring) { return top.records_matched[ring]; }
 
+/* expected records of a ring and channel that the host has not read yet */
+int hfh_top_unread(int ring, int channel) { return list_size(&top.expected[ring][channel]); }
+
 long long hfh_top_delivery_gaps(int ring) { return top.delivery_gaps[ring]; }
 
 long long hfh_top_swaps(void) { return top.swaps; }
@@ -1612,6 +1639,18 @@ static int latency_order(const void *a, const void *b) {
 }
 
 int hfh_top_latency_count(void) { return top.latencies; }
+
+/* the measured records in the order of their comparison, which qsort above leaves alone */
+void hfh_top_measured(int i, int *ring, int *channel, int *line, long long *position,
+                      long long *arrival, long long *aw_cycle) {
+  const struct top_measured *entry = &top.measured[i];
+  *ring = entry->ring;
+  *channel = entry->channel;
+  *line = entry->line;
+  *position = (long long)entry->position;
+  *arrival = entry->arrival;
+  *aw_cycle = entry->aw_cycle;
+}
 
 /* the latency at a fraction in thousandths, 1000 for the maximum */
 long long hfh_top_latency_at(int permille) {

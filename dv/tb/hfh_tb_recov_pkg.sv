@@ -835,6 +835,7 @@ package hfh_tb_recov_pkg;
         longint arrived = feed.arrival(feed.copies[at].frame, channel, sess, position);
         if (arrived < 0) fail($sformatf("%s: arrival of its last byte is unknown", where));
         latency.push_back(aw_cycle - arrived);
+        hfh_tb_stage_pkg::record(ring, channel, line, position, arrived, aw_cycle);
       end
     endfunction
 

@@ -138,10 +138,23 @@ package hfh_tb_ref_pkg;
   import "DPI-C" function int hfh_top_epoch(input int channel);
   import "DPI-C" function longint hfh_top_expected_position(input int channel);
   import "DPI-C" function longint hfh_top_records_matched(input int ring);
+  import "DPI-C" function int hfh_top_unread(
+    input int ring,
+    input int channel
+  );
   import "DPI-C" function longint hfh_top_delivery_gaps(input int ring);
   import "DPI-C" function longint hfh_top_swaps();
   import "DPI-C" function void hfh_top_warmup(input longint cycle);
   import "DPI-C" function int hfh_top_latency_count();
+  import "DPI-C" function void hfh_top_measured(
+    input int index,
+    output int ring,
+    output int channel,
+    output int line,
+    output longint position,
+    output longint arrival,
+    output longint aw_cycle
+  );
   import "DPI-C" function longint hfh_top_latency_at(input int permille);
   import "DPI-C" function longint hfh_top_latency_above(input longint limit);
 

@@ -83,6 +83,8 @@ module tb_top_isolation;
       automatic int base_count;
       logic [31:0] state;
       channel_counts_t counts;
+      hfh_tb_stage_pkg::spread_t base_stage[hfh_tb_stage_pkg::Stages+2];
+      int trace_faults = 0;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       if (!$value$plusargs("packets=%d", packets)) packets = 300;
       void'($urandom(seed));
@@ -90,12 +92,18 @@ module tb_top_isolation;
       r.bring_up(1);
 
       // baseline without either fault
+      hfh_tb_stage_pkg::start();
       set_up(0);
       traffic(0);
       wait_measured(0);
       base_p50   = r.monitor.percentile(500);
       base_p999  = r.monitor.percentile(999);
       base_count = r.monitor.latency.size();
+      hfh_tb_stage_pkg::report("top_isolation baseline");
+      for (int i = 0; i <= hfh_tb_stage_pkg::Stages + 1; i++)
+      base_stage[i] = hfh_tb_stage_pkg::spread[i];
+      trace_faults += hfh_tb_stage_pkg::errors + hfh_tb_stage_pkg::untraced;
+      hfh_tb_stage_pkg::enabled = 0;
       $display("top_isolation: baseline of %0d records, p50 %0d p99.9 %0d cycles", base_count,
                base_p50, base_p999);
 
@@ -107,11 +115,24 @@ module tb_top_isolation;
       r.monitor.restart();
       r.server.reset_contexts();
       r.server.flush(h.cycle);
+      hfh_tb_stage_pkg::start();
       set_up(1);
       traffic(1);
       wait_measured(1);
       fault_p50  = r.monitor.percentile(500);
       fault_p999 = r.monitor.percentile(999);
+      hfh_tb_stage_pkg::report("top_isolation with the faults");
+      trace_faults += hfh_tb_stage_pkg::errors + hfh_tb_stage_pkg::untraced;
+      hfh_tb_stage_pkg::enabled = 0;
+      for (int i = 0; i <= hfh_tb_stage_pkg::Stages + 1; i++)
+      $display(
+          "top_isolation: %-18s p99.9 %0d without the faults, %0d with them",
+          hfh_tb_stage_pkg::stage_name(
+              i
+          ),
+          base_stage[i].p999,
+          hfh_tb_stage_pkg::spread[i].p999
+      );
 
       // the gap is still open and the channel holds what came after it
       h.reg_read(h.channel_base(GapChannel) + h.ChannelState, state);
@@ -136,6 +157,7 @@ module tb_top_isolation;
           fault_p999);
       $display("top_isolation: gap channel REFUSED %0d, %0d requests withheld", counts.refused,
                r.server.requests.size());
+      if (trace_faults > 0) fail("the stage monitor could not trace every measured record");
       if (fault_p999 > base_p999 + Growth)
         fail($sformatf("p99.9 latency grew from %0d to %0d cycles", base_p999, fault_p999));
       r.finish();

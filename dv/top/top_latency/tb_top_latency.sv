@@ -12,6 +12,7 @@ module tb_top_latency;
 
   longint next_sequence[Channels];
   int misses = 0;
+  int trace_faults = 0;
 
   function automatic int unsigned group_of(input int channel, input int line);
     return h.ip($sformatf("239.6.%0d.%0d", line, channel));
@@ -51,6 +52,7 @@ module tb_top_latency;
   task automatic measure(input int rings);
     longint drops = 0;
     longint above;
+    hfh_tb_stage_pkg::start();
     hfh_top_warmup(h.cycle + WarmupCycles);
     load(WarmupCycles + MeasureCycles);
     h.wait_quiet();
@@ -69,6 +71,11 @@ module tb_top_latency;
     $display("write slots: most bursts outstanding %0d, most beats %0d, mean at AW %0d",
              h.host.max_bursts, h.host.max_beats,
              h.host.bursts_issued ? h.host.outstanding_sum / h.host.bursts_issued : 0);
+    hfh_tb_stage_pkg::take_model();
+    hfh_tb_stage_pkg::report($sformatf("%0d rings", rings));
+    if (hfh_tb_stage_pkg::errors > 0 || hfh_tb_stage_pkg::untraced > 0) trace_faults++;
+    hfh_tb_stage_pkg::enabled = 0;
+    hfh_tb_stage_pkg::clear();
     if (hfh_top_latency_count() < 1000) fail("too few messages measured");
     if (above > 0 || drops > 0) misses++;
   endtask
@@ -107,6 +114,7 @@ module tb_top_latency;
 
       for (int p = 0; p < Ports; p++) h.check_port(p);
       for (int c = 0; c < Channels; c++) h.check_stats(c);
+      if (trace_faults > 0) fail("the stage monitor could not trace every measured record");
       if (misses > 0)
         fail($sformatf("latency above %0d cycles or ring drops at 80%% load", TargetCycles));
       h.finish();
