@@ -80,6 +80,8 @@ dv/ref/hfh_ref_top.c.
      - model comparison, relaxed rules, ring stream checks, drop counts, latency and fairness measurement
    * - watchdog
      - a cycle limit per test, which fails the test
+   * - stage monitor
+     - bound to hfh_frame, hfh_seq and hfh_fanout with ``bind`` (dv/tb/hfh_tb_stage.sv), stamps each measured message at the unit boundaries of `Stage monitor`_ and reports p50, p99.9 and maximum per stage
 
 The driver tasks are the customer's calls, and every call is passed to the model as well.
 
@@ -99,6 +101,47 @@ The driver tasks are the customer's calls, and every call is passed to the model
      - reads DUP_A, DUP_B, GAPS, RECOVERED, LOST and LINE_DOWN
 
 Helper tasks set profiles and rings (base, size, mode, timers, threshold, writeback and enable).
+
+Stage monitor
+-------------
+
+The stage monitor splits the latency of each measured message record at the unit boundaries
+below. It is bound to the units from the testbench and adds nothing to the RTL. A message is
+followed by its channel, line and position, and from hfh_fanout on also by its ring, so the copy
+that won arbitration is the one traced. The first and last events come from the record checker,
+which knows the MAC cycle of the last byte and the AW handshake of the record's first burst.
+
+Some events of the latency budget have no port at their unit's boundary. The monitor then uses
+the nearest port of the unit's port table, as listed here.
+
+=========================  ============================================================  ===============================================================
+Event                      Port observed                                                 Nearest port taken because
+=========================  ============================================================  ===============================================================
+last byte on the MAC       the record checker (accept of the beat holding the last byte)
+hfh_rx_parse output        stamp of the descriptor on hfh_frame desc_o, as cycles back   the stamp is cycle_i when the beat with the last byte reached
+                           from cycle_i                                                  in_i, and the monitor checks that in_valid_i was high then
+hfh_frame descriptor push  first cycle of the descriptor on desc_o with desc_valid_o     the push into the descriptor FIFO has no port, so the FIFO head
+                                                                                         is used and a wait behind earlier descriptors counts here
+lane arbiter pick          hfh_seq port_desc_valid_i and port_desc_ready_o               the pick has no port, and the handshake loads the head register
+                                                                                         one cycle before the earliest pick
+hfh_seq verdict            first flit of the item on lane_flit_o (lane_valid_o)          a delivered message's verdict has no port, so the verdict and
+                                                                                         the lane output are one event
+lane output                as above
+hfh_fanout queue write     queue_items_o of the ring and lane                            the write has no port, so each queue's items are followed in
+                                                                                         order from lane_flit_i and an item counts as written in the
+                                                                                         first cycle in which queue_items_o plus the items popped
+                                                                                         before it reach the item
+hfh_sched choice           pop_valid_i, pop_ring_i and pop_lane_i of hfh_fanout,         the choice is one cycle before its registered pop, and the
+                           matched with pop_flit_o two cycles later                      popped flit names the item
+AW handshake               the record checker
+=========================  ============================================================  ===============================================================
+
+The monitor fails its test when a measured record misses an event, when an interval runs
+backwards, when a stamp names a cycle without an input beat, or when a popped flit is not the
+item that the queue order gives. An item dropped for a ring stops the tracing of that ring and
+lane queue, so every record measured after it counts as untraced. An item of several flits is
+counted as popped at its last flit, which can delay the queue event of a later item by those
+flits. The latency tests carry only one-flit items after warm-up.
 
 Unit tests
 ----------
@@ -169,13 +212,13 @@ measure the customer's figures, and make test reports each with the test's name.
      - exact comparison of every record, the ring stream with its wrap markers, and stats(ch)
    * - top_latency
      - 64 channels on both pairs in AB mode, 16 low-latency rings with 4 channels each, 24-byte messages at 80% of line rate on all ports, 1 us write latency
-     - from the accept of the beat holding a message's last byte on the winning line to the AW handshake of the burst carrying its record's first byte, at most 48 cycles for every message after warm-up, with the slot and beat waits reported, then again with the channels moved to 4 rings
+     - from the accept of the beat holding a message's last byte on the winning line to the AW handshake of the burst carrying its record's first byte, at most 48 cycles for every message after warm-up, with the slot and beat waits reported, then again with the channels moved to 4 rings. The stage monitor reports p50, p99.9 and maximum per stage in both runs
    * - top_fairness
-     - 16 saturated rings weighted 1 to 8 twice, no minimum or urgent rate
-     - each ring's record bytes issued in every 200,000-cycle window within 3% of weight / total weight times all bytes issued in the window
+     - 16 saturated rings weighted 1 to 8 twice, no minimum or urgent rate, fed through the four MAC ports at line rate with frames of 60 24-byte messages on 32 channels (A_ONLY on ports 0 and 2, B_ONLY on ports 1 and 3), each channel in the four rings of its index modulo 4, so every ring receives about three times its share and drops the rest
+     - each ring's record bytes issued (by the AW of the record's first byte) in every 200,000-cycle window after 20,000 cycles of warm-up within 3% of weight / total weight times all bytes issued in the window. make test runs one window to stay within the run limit, and ``+windows=N`` runs up to eight. Every ring must drop at least once, or it was not saturated. The records are not compared with the reference model, which would hold millions of them, but per ring and channel positions must rise by one or a delivery GAP record must name exactly the skipped range
    * - top_isolation
      - one channel with a 20,000-message gap on both lines and its responses withheld, one ring whose consumer stops, run again without either as the baseline
-     - no drop and no GAP record for any other channel and ring pair, and their 99.9th-percentile latency at most 8 cycles above the baseline
+     - no drop and no GAP record for any other channel and ring pair, and their 99.9th-percentile latency at most 8 cycles above the baseline. The stage monitor reports p99.9 per stage in both runs
    * - top_recovery
      - 1% independent packet loss per line on every channel, AB and A_ONLY channels, responses inside the timeout
      - every subscriber receives every message exactly once and in order, no GAP record, LOST stays 0
@@ -224,6 +267,8 @@ The remaining top-level tests cover the corner cases and the review findings.
      - a drain of 7,960 24-byte messages into a ring that the host slows to 10% AW and 50% W ready and that a live channel of the same lane shares throughout; the ring must backlog, and every record of both channels must arrive with no drop (design review F3 and D17)
    * - top_urgent_overload
      - two lines of 24-byte messages at line rate into two rings that count GAP records as urgent, with URGENT_RATE 256 and WRITE_LIMIT at 64 bursts, and 14 rings with MIN_RATE 640 fed below it; the 14 rings drop nothing and match the model, the two rings drop with exact GAP records
+   * - top_config_change
+     - a live channel on each lane changes its profile (2 to 3, which differ only in the byte order of the sequence number), then its arbitration (AB to A_ONLY) and then its recovery mode (REQUEST to NONE), one commit at a time, while eight other channels per pair keep about 60% load. Each packet of the channel is sent on line B first and on line A once B's copy has left the MAC, so its records name line B before the arbitration change and line A after it, and a packet lost on both lines after the last change becomes a GAP record at window expiry. Before each commit every record of the channel has been read, and the model takes the commit when PENDING has cleared, so it predicts the first message after the commit as the boundary. Every record is compared byte for byte, with stats(ch) and the port counters. The commit is never placed inside a packet of the channel, because the model does not time the lane's commit event against messages in flight
    * - top_growing_gap
      - a gap that grows at the tail after its request, recovered without being marked lost
    * - top_reset
