@@ -218,7 +218,7 @@ measure the customer's figures, and make test reports each with the test's name.
      - each ring's record bytes issued (by the AW of the record's first byte) in every 200,000-cycle window after 20,000 cycles of warm-up within 3% of weight / total weight times all bytes issued in the window. make test runs one window to stay within the run limit, and ``+windows=N`` runs up to eight. Every ring must drop at least once, or it was not saturated. The records are not compared with the reference model, which would hold millions of them, but per ring and channel positions must rise by one or a delivery GAP record must name exactly the skipped range
    * - top_isolation
      - one channel with a 20,000-message gap on both lines and its responses withheld, one ring whose consumer stops, run again without either as the baseline
-     - no drop and no GAP record for any other channel and ring pair, and their 99.9th-percentile latency at most 8 cycles above the baseline. The stage monitor reports p99.9 per stage in both runs
+     - no drop and no GAP record for any other channel and ring pair, and their 99.9th-percentile latency at most 8 cycles above the baseline, whose own p99.9 must meet the 48 cycles of top_latency. The stage monitor reports p99.9 per stage in both runs
    * - top_recovery
      - 1% independent packet loss per line on every channel, AB and A_ONLY channels, responses inside the timeout
      - every subscriber receives every message exactly once and in order, no GAP record, LOST stays 0

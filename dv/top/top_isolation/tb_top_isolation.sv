@@ -11,6 +11,7 @@ module tb_top_isolation;
   localparam int GapAfter = 200;
   localparam longint GapMessages = 20_000;
   localparam int Growth = 8;
+  localparam int TargetCycles = 48;
 
   hfh_tb_recov r ();
 
@@ -158,6 +159,9 @@ module tb_top_isolation;
       $display("top_isolation: gap channel REFUSED %0d, %0d requests withheld", counts.refused,
                r.server.requests.size());
       if (trace_faults > 0) fail("the stage monitor could not trace every measured record");
+      if (base_p999 > TargetCycles)
+        fail($sformatf(
+             "p99.9 latency of the baseline is %0d cycles, above %0d", base_p999, TargetCycles));
       if (fault_p999 > base_p999 + Growth)
         fail($sformatf("p99.9 latency grew from %0d to %0d cycles", base_p999, fault_p999));
       r.finish();
