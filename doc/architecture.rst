@@ -1429,6 +1429,17 @@ the ring's ID whether or not the previous writeback has its response, and the in
 Writebacks take tracker slots like data bursts. b_ready follows the synchronized reset, so it is
 high from the first cycle out of reset.
 
+hfh_ring_publish checks the free space after each record in two stages. A ring's free-space rule
+rests from the publish it starts until read_pointer_i of the ring changes, and a low record written
+meanwhile only sets the ring's owed flag. A scan visits one ring per cycle, computes the free space
+from the ring's last record end and its current read pointer, and starts the owed publish when the
+rule is awake and the space is still below the threshold, or clears the flag when it is not. The
+owed publish therefore starts at most CFG.num_rings + 2 cycles after read_pointer_i changes. Any publish
+that takes its target clears the flag. Without the rest, every record written while the host has
+not yet read would start another publish, and at a threshold of half a large ring the rule issued
+three writebacks for each crossing instead of one, each holding a write slot for a full write
+latency.
+
 In low-latency mode a burst is issued as soon as its records are complete and a slot is free,
 waiting records of the ring are packed into it, a free slot goes to the ring with the oldest waiting
 record, and issue is paced so that short bursts leave slots for other rings. In write-combining mode

@@ -909,13 +909,19 @@ Networks", section 2.4.3 Ring Buffer.
    started, and the publish starts when it expires after ``PUBLISH_TIMER``
    ticks. A value of 0 disables this rule.
 2. Free space. After a record is written, size - used is below ``THRESHOLD``.
-   A value of 0 disables this rule. A nonzero value below twice the largest
-   record the ring can hold plus 56 is refused (VALUE). A record needs its own
-   bytes, its largest wrap skip (its bytes less 8) and the 64 bytes that always
-   stay free, so at this floor a ring whose next record does not fit has already
-   published every record it holds. The largest record is the smaller of 8,216
-   bytes and half the ring size less 32, so the floor is 4,088 bytes for a 4 KiB
-   ring and 16,488 bytes from 32 KiB up.
+   A value of 0 disables this rule. Once the rule has started a publish it
+   rests until the host writes a new value to ``READ_POINTER``, because until
+   then the host has not answered that publish, and records written meanwhile
+   do not start one. When the rule wakes and a record written while it rested
+   is not yet covered by a started publish, a publish starts if size - used,
+   taken with the new read pointer, is still below ``THRESHOLD``. A nonzero
+   value below twice the largest record the ring can hold plus 56 is refused
+   (VALUE). A record needs its own bytes, its largest wrap skip (its bytes less
+   8) and the 64 bytes that always stay free, so at this floor a ring whose
+   next record does not fit has already published every record it holds, or
+   publishes the rest when the host next moves its read pointer. The largest
+   record is the smaller of 8,216 bytes and half the ring size less 32, so the
+   floor is 4,088 bytes for a 4 KiB ring and 16,488 bytes from 32 KiB up.
 3. Urgent. A record with the urgent flag is written.
 
 A publish takes as its target the write pointer at the moment it starts. It

@@ -135,7 +135,7 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the recov_ tests a
    * - sched
      - class order, the urgent bucket limit and its deficit charge, guaranteed buckets, weighted shares within 3% at unit level, the space credit skip, one record choice per cycle
    * - ring
-     - record bytes and padding, wrap marker and exact end, the space rule, bursts of at most four beats inside 256 bytes with exact strobes, 256 bursts and 512 beats outstanding, per-ring order, the three publish rules and publish order, writeback and interrupt, SLVERR and DECERR, quiesce and idle, disable, write combining, ring 16 waiting for space
+     - record bytes and padding, wrap marker and exact end, the space rule, bursts of at most four beats inside 256 bytes with exact strobes, 256 bursts and 512 beats outstanding, per-ring order, the three publish rules (a free-space publish of a resting rule may wait for the next read pointer write) and publish order, writeback and interrupt, SLVERR and DECERR, quiesce and idle, disable, write combining, ring 16 waiting for space
    * - delivery_perf
      - hfh_delivery at 80% load (0.56 records of 48 bytes per cycle) over 4 and over 16 low-latency rings with no drop, latency from the lane input to the AW handshake of the record's first byte against the delivery rows of the latency budget (p99.9 at most 19 cycles), the write rate of 1,024-byte records with WRITE_LIMIT at 64 bursts and with a host that accepts 64 bursts against 131 Gb/s, and the rate with no limit but the block's own, each with the statistics outputs checked against the host
    * - delivery_fairness

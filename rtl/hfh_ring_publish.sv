@@ -59,7 +59,8 @@ module hfh_ring_publish #(
   logic             verdict_valid_q;
   logic [RingW-1:0] verdict_ring_q;
   logic [     31:0] verdict_end_q;
-  logic             verdict_fire_q;
+  logic             verdict_urgent_q;
+  logic             verdict_low_q;
   logic [     31:0] record_used;
   logic             check_low;
 
@@ -78,15 +79,16 @@ module hfh_ring_publish #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_valid_q   <= 1'b0;
-      check_ring_q    <= '0;
-      check_end_q     <= '0;
-      check_used_q    <= '0;
-      check_urgent_q  <= 1'b0;
-      verdict_valid_q <= 1'b0;
-      verdict_ring_q  <= '0;
-      verdict_end_q   <= '0;
-      verdict_fire_q  <= 1'b0;
+      check_valid_q    <= 1'b0;
+      check_ring_q     <= '0;
+      check_end_q      <= '0;
+      check_used_q     <= '0;
+      check_urgent_q   <= 1'b0;
+      verdict_valid_q  <= 1'b0;
+      verdict_ring_q   <= '0;
+      verdict_end_q    <= '0;
+      verdict_urgent_q <= 1'b0;
+      verdict_low_q    <= 1'b0;
     end else begin
       check_valid_q   <= record_valid_i;
       verdict_valid_q <= check_valid_q;
@@ -97,9 +99,10 @@ module hfh_ring_publish #(
         check_urgent_q <= record_urgent_i;
       end
       if (check_valid_q) begin
-        verdict_ring_q <= check_ring_q;
-        verdict_end_q  <= check_end_q;
-        verdict_fire_q <= check_urgent_q || check_low;
+        verdict_ring_q   <= check_ring_q;
+        verdict_end_q    <= check_end_q;
+        verdict_urgent_q <= check_urgent_q;
+        verdict_low_q    <= check_low;
       end
     end
   end
@@ -165,8 +168,54 @@ module hfh_ring_publish #(
   assign post_valid_o = post_valid;
   assign post_ring_o  = post_ring;
 
+  // The free-space rule rests from its own start until the host moves its read pointer, because
+  // the host has not yet answered the publish it caused. A record written meanwhile below the
+  // threshold is owed, and a scan of one ring per cycle starts the publish once the pointer has
+  // moved and the free space is still below the threshold.
+  logic [RingW-1:0] scan_q;
+  logic [RingW-1:0] scan_ring_q;
+  logic [     31:0] scan_used_q;
+  logic             scan_stale_q;
+  logic [     31:0] pointer_seen_q[Rings];
+  logic [Rings-1:0] rest_q;
+  logic [Rings-1:0] owed_q;
+  logic             scan_low;
+  logic [     31:0] scan_used;
+
+  always_comb begin
+    scan_used = '0;
+    scan_low  = 1'b0;
+    for (int r = 0; r < Rings; r++) begin
+      if (scan_q == RingW'(r)) begin
+        scan_used = (last_end_q[r] - read_pointer_i[r]) & ring_mask_i[r];
+      end
+      if (scan_ring_q == RingW'(r)) begin
+        scan_low = ring_size_i[r] - scan_used_q < threshold_i[r];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_q       <= '0;
+      scan_ring_q  <= '0;
+      scan_used_q  <= '0;
+      scan_stale_q <= 1'b0;
+    end else begin
+      scan_q       <= (32'(scan_q) + 1 >= Rings) ? '0 : scan_q + RingW'(1);
+      scan_ring_q  <= scan_q;
+      scan_used_q  <= scan_used;
+      // a record whose verdict lands now is not in last_end_q yet, so this look cannot clear it
+      scan_stale_q <= verdict_valid_q && verdict_ring_q == scan_q;
+    end
+  end
+
   // events of each ring in this cycle
   logic [Rings-1:0] record_here;
+  logic [Rings-1:0] scan_here;
+  logic [Rings-1:0] low_fire;
+  logic [Rings-1:0] owe;
+  logic [Rings-1:0] owed_fire;
   logic [Rings-1:0] issue_here;
   logic [Rings-1:0] done_here;
   logic [Rings-1:0] expire;
@@ -178,12 +227,16 @@ module hfh_ring_publish #(
   always_comb begin
     for (int r = 0; r < Rings; r++) begin
       record_here[r] = verdict_valid_q && verdict_ring_q == RingW'(r);
+      scan_here[r] = scan_ring_q == RingW'(r);
+      low_fire[r] = record_here[r] && verdict_low_q && !rest_q[r];
+      owe[r] = record_here[r] && verdict_low_q && rest_q[r];
+      owed_fire[r] = scan_here[r] && scan_low && owed_q[r] && !rest_q[r];
       issue_here[r] = post_issue_i && post_ring == RingW'(r);
       done_here[r] = done_valid_i && done_ring_i == RingW'(r);
       end_now[r] = record_here[r] ? verdict_end_q : last_end_q[r];
       expire[r] = timer_run_q[r] && tick_i && publish_timer_i[r] != '0 &&
           timer_q[r] + TickW'(1) >= publish_timer_i[r];
-      start[r] = expire[r] || (record_here[r] && verdict_fire_q);
+      start[r] = expire[r] || (record_here[r] && verdict_urgent_q) || low_fire[r] || owed_fire[r];
       // a collected publish begins when it takes its target at the issue of the waiting one
       begin_publish[r] = issue_here[r] ? (next_due_q[r] || start[r]) : (start[r] && !due_q[r]);
       acked_next[r] = (done_here[r] && !done_publish_i && !done_error_i && !error_seen_q[r]) ?
@@ -202,7 +255,10 @@ module hfh_ring_publish #(
       covered_q    <= '0;
       irq_status_q <= '0;
       publish_o    <= '0;
+      rest_q       <= '0;
+      owed_q       <= '0;
       for (int r = 0; r < Rings; r++) begin
+        pointer_seen_q[r]      <= '0;
         last_end_q[r]          <= '0;
         timer_q[r]             <= '0;
         target_q[r]            <= '0;
@@ -217,6 +273,7 @@ module hfh_ring_publish #(
 
       for (int r = 0; r < Rings; r++) begin
         publish_o[r] <= issue_here[r];
+        pointer_seen_q[r] <= read_pointer_i[r];
         // compared against the value the response brings, which saves a cycle on every publish
         covered_q[r] <= $signed(acked_next[r] - target_q[r]) >= 0;
 
@@ -232,8 +289,24 @@ module hfh_ring_publish #(
           count_q[r]             <= '0;
           acked_q[r]             <= '0;
           published_pointer_o[r] <= '0;
+          rest_q[r]              <= 1'b0;
+          owed_q[r]              <= 1'b0;
         end else begin
           last_end_q[r] <= end_now[r];
+
+          // free-space rule at rest
+          if (low_fire[r] || owed_fire[r]) begin
+            rest_q[r] <= 1'b1;
+          end else if (read_pointer_i[r] != pointer_seen_q[r]) begin
+            rest_q[r] <= 1'b0;
+          end
+          if (begin_publish[r]) begin
+            owed_q[r] <= 1'b0;
+          end else if (owe[r]) begin
+            owed_q[r] <= 1'b1;
+          end else if (scan_here[r] && !scan_low && !scan_stale_q && !rest_q[r]) begin
+            owed_q[r] <= 1'b0;
+          end
 
           // the timer starts at the first record after a publish began, and an expiry collected
           // into a waiting publish stops it until then

@@ -19,6 +19,10 @@ module tb_ring;
   // the specification gives no bound here, so only a wait of more than one write latency fails
   localparam int IssueSlack = 64;
   localparam int PositionSlack = 3;
+  // hfh_ring_publish sees a record two cycles after its pulse
+  localparam int RecordLag = 2;
+  // from a read pointer write until the free-space rule, woken by it, has scanned its ring
+  localparam int WakeLag = Rings + 8;
   localparam int Never = 32'h3fff_ffff;
   localparam int RuleNone = 0;
   localparam int RuleUrgent = 1;
@@ -191,6 +195,7 @@ module tb_ring;
   // publish rule monitor
   int rec_cycle[Rings][$];
   int rp_cycle[Rings][$];
+  int move_cycle[Rings][$];
   logic [31:0] rp_value[Rings][$];
   int wb_checked[Rings];
   int found_checked[Rings];
@@ -670,6 +675,7 @@ module tb_ring;
         host.drive_pointer(ring);
         read_pointer[ring] <= host.host_pointer[ring];
         rp_cycle[ring].push_back(cycle + 1);
+        move_cycle[ring].push_back(cycle + 1);
         rp_value[ring].push_back(host.host_pointer[ring]);
         pointer_at[ring] = -1;
       end
@@ -797,6 +803,7 @@ module tb_ring;
       int event_rule[$];
       bit justified = 0;
       bit direct = 0;
+      int first_threshold = Never;
       int rule_seen = RuleNone;
       int early = Never;
       int late = -1;
@@ -868,13 +875,15 @@ module tb_ring;
           if (at < early) early = at;
           if (at > late) late = at;
           if (at > taken) taken = at;
-        end else if (at > due_early[ring] && at <= issue + PositionSlack && stands_at(
+          if (event_rule[e] == RuleThreshold && at < first_threshold) first_threshold = at;
+        end else if (at + RecordLag > due_early[ring] && at <= issue + PositionSlack && stands_at(
                 ring, target, issue
             )) begin
           justified = 1;
           if (at < early) early = at;
           if (issue > late) late = issue;
           if (issue > taken) taken = issue;
+          if (event_rule[e] == RuleThreshold && at < first_threshold) first_threshold = at;
         end
       end
       if (!justified) begin
@@ -893,10 +902,17 @@ module tb_ring;
       else if (rule_seen == RuleThreshold) threshold_publishes++;
       else timer_publishes++;
 
-      // once it has its target and the responses below it, the writeback goes out
+      // once it has its target and the responses below it, the writeback goes out; a free-space
+      // rule resting from its previous start waits for the host to move its read pointer
       acked = taken;
       for (int i = previous + 1; i <= target; i++)
       if (bound_ack[ring][i] > acked) acked = bound_ack[ring][i];
+      if (first_threshold != Never)
+        foreach (move_cycle[ring][m])
+        if (move_cycle[ring][m] > first_threshold && move_cycle[ring][m] <= wb.start_cycle) begin
+          if (move_cycle[ring][m] + WakeLag > acked) acked = move_cycle[ring][m] + WakeLag;
+          break;
+        end
       if (wb.start_cycle - acked > worst_issue) worst_issue = wb.start_cycle - acked;
       if (check_publish_latency && wb.start_cycle > acked + host.latency + IssueSlack &&
           !quiesced_between(
@@ -926,6 +942,8 @@ module tb_ring;
         else if (acked < earlier.b_cycle) held_writebacks++;
       end
 
+      while (move_cycle[ring].size() > 0 && move_cycle[ring][0] < early - 4 * host.latency)
+      void'(move_cycle[ring].pop_front());
       published_index[ring] = target;
       last_issue[ring] = wb.start_cycle;
       due_early[ring] = early;
@@ -942,6 +960,7 @@ module tb_ring;
     read_pointer[ring] = 0;
     rec_cycle[ring].delete();
     rp_cycle[ring].delete();
+    move_cycle[ring].delete();
     rp_value[ring].delete();
     wb_checked[ring] = 0;
     found_checked[ring] = 0;
