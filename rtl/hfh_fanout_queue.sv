@@ -68,8 +68,10 @@ module hfh_fanout_queue #(
 
   logic                  write;
   logic                  item_done;
+  logic                  push_gap;
   info_t                 current_q;
   logic   [  AllocW-1:0] current_flits_q;
+  info_t                 push_base;
   info_t                 push_info;
 
   logic   [PointerW-1:0] write_pointer_q;
@@ -110,17 +112,21 @@ module hfh_fanout_queue #(
   assign write = write_i && !flush_i;
   assign item_done = write && write_flit_i.eop;
 
+  // the gap bit of a first flit comes late from the lane, so it is kept out of push_base
   always_comb begin
     if (write_flit_i.sop) begin
-      push_info.bytes      = write_bytes_i;
-      push_info.flits      = OneFlit;
-      push_info.urgent     = write_urgent_i;
-      push_info.gap        = write_gap_i;
-      push_info.gap_urgent = write_gap_urgent_i;
+      push_base.bytes      = write_bytes_i;
+      push_base.flits      = OneFlit;
+      push_base.urgent     = write_urgent_i;
+      push_base.gap        = 1'b0;
+      push_base.gap_urgent = write_gap_urgent_i;
     end else begin
-      push_info       = current_q;
-      push_info.flits = current_flits_q + OneFlit;
+      push_base       = current_q;
+      push_base.flits = current_flits_q + OneFlit;
     end
+    push_gap = write_flit_i.sop ? write_gap_i : current_q.gap;
+    push_info = push_base;
+    push_info.gap = push_gap;
   end
 
   always_comb begin
@@ -153,24 +159,101 @@ module hfh_fanout_queue #(
 
   // item FIFO with the head in a register and the next entry from the RAM
   assign info_read_d = flush_i ? '0 : info_read_q + PointerW'(item_end);
-  assign info_count_d = info_count_q + AllocW'(item_done) - AllocW'(item_end);
   assign next_view = next_bypass_q ? next_bypass_data_q : info_read_data;
 
-  always_comb begin
-    head_d = head_q;
+  // Next state for each outcome of the lane's write, so that the admission decision, which
+  // arrives late in the cycle, only selects among finished values.
+  typedef struct packed {
+    logic [AllocW-1:0] info_count;
+    info_t             head;
+    logic [ItemsW-1:0] items;
+    logic [ItemsW-1:0] urgent_count;
+    logic              next_valid;
+    logic [BytesW-1:0] next_bytes;
+    logic [BytesW-1:0] head_bytes;
+    logic [7:0]        items_shown;
+    logic              present;
+    logic              more;
+    logic              urgent;
+  } step_t;
+
+  function automatic step_t step(input logic done, input logic gap);
+    info_t pushed;
+    step_t next;
+    pushed = push_base;
+    pushed.gap = gap;
+
+    next.info_count = info_count_q + AllocW'(done) - AllocW'(item_end);
+
+    next.head = head_q;
     if (item_end) begin
-      head_d = (info_count_q > OneFlit) ? next_view : push_info;
+      next.head = (info_count_q > OneFlit) ? next_view : pushed;
     end else if (info_count_q == '0) begin
-      head_d = push_info;
+      next.head = pushed;
+    end
+
+    next.items = items_q + (done ? OneItem + ItemsW'(gap) : '0) - ItemsW'(pop_gap)
+        - ItemsW'(item_end);
+    next.urgent_count = urgent_count_q
+        + (done ? ItemsW'(pushed.urgent) + ItemsW'(gap && pushed.gap_urgent) : '0)
+        - ItemsW'(pop_gap && head_q.gap_urgent) - ItemsW'(item_end && head_q.urgent);
+
+    // record after the head, for a choice made while the head is being popped; unknown for a
+    // cycle after the head moves, because the item RAM reads one entry ahead
+    next.next_valid = 1'b0;
+    next.next_bytes = '0;
+    if (next.info_count != '0 && next.head.gap && !gap_done_d) begin
+      next.next_valid = 1'b1;
+      next.next_bytes = next.head.bytes;
+    end else if (!item_end && info_count_q > OneFlit) begin
+      next.next_valid = 1'b1;
+      next.next_bytes = next_view.gap ? GapRecordBytes : next_view.bytes;
+    end else if (!item_end && info_count_q == OneFlit && done) begin
+      next.next_valid = 1'b1;
+      next.next_bytes = gap ? GapRecordBytes : pushed.bytes;
+    end
+
+    if (next.info_count == '0) begin
+      next.head_bytes = '0;
+    end else if (next.head.gap && !gap_done_d) begin
+      next.head_bytes = GapRecordBytes;
+    end else begin
+      next.head_bytes = next.head.bytes;
+    end
+    next.items_shown = (next.items > MaxItems) ? 8'd255 : next.items[7:0];
+    next.present = next.items != '0;
+    next.more = next.items > OneItem;
+    next.urgent = next.urgent_count != '0;
+    return next;
+  endfunction
+
+  step_t step_idle;
+  step_t step_item;
+  step_t step_gap;
+  step_t step_d;
+  logic  backlog_idle;
+  logic  backlog_write;
+
+  always_comb begin
+    step_idle = step(1'b0, 1'b0);
+    step_item = step(1'b1, 1'b0);
+    step_gap  = step(1'b1, 1'b1);
+    if (!item_done) begin
+      step_d = step_idle;
+    end else if (push_gap) begin
+      step_d = step_gap;
+    end else begin
+      step_d = step_item;
     end
   end
 
-  assign items_d = items_q + (item_done ? OneItem + ItemsW'(push_info.gap) : '0)
-      - ItemsW'(pop_gap) - ItemsW'(item_end);
-  assign urgent_count_d = urgent_count_q
-      + (item_done ? ItemsW'(push_info.urgent) + ItemsW'(push_info.gap && push_info.gap_urgent) : '0)
-      - ItemsW'(pop_gap && head_q.gap_urgent) - ItemsW'(item_end && head_q.urgent);
+  assign info_count_d = step_d.info_count;
+  assign head_d = step_d.head;
+  assign items_d = step_d.items;
+  assign urgent_count_d = step_d.urgent_count;
   assign occupancy_d = occupancy_q + AllocW'(write) - AllocW'(pop_flit);
+  assign backlog_idle = occupancy_q - AllocW'(pop_flit) > HalfDepth;
+  assign backlog_write = occupancy_q + OneFlit - AllocW'(pop_flit) > HalfDepth;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,26 +308,6 @@ module hfh_fanout_queue #(
     end
   end
 
-  // record after the head, for a choice made while the head is being popped; unknown for a
-  // cycle after the head moves, because the item RAM reads one entry ahead
-  logic              next_valid_d;
-  logic [BytesW-1:0] next_bytes_d;
-
-  always_comb begin
-    next_valid_d = 1'b0;
-    next_bytes_d = '0;
-    if (info_count_d != '0 && head_d.gap && !gap_done_d) begin
-      next_valid_d = 1'b1;
-      next_bytes_d = head_d.bytes;
-    end else if (!item_end && info_count_q > OneFlit) begin
-      next_valid_d = 1'b1;
-      next_bytes_d = next_view.gap ? GapRecordBytes : next_view.bytes;
-    end else if (!item_end && info_count_q == OneFlit && item_done) begin
-      next_valid_d = 1'b1;
-      next_bytes_d = push_info.gap ? GapRecordBytes : push_info.bytes;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_valid_o <= 1'b0;
@@ -253,8 +316,8 @@ module hfh_fanout_queue #(
       next_valid_o <= 1'b0;
       next_bytes_o <= '0;
     end else begin
-      next_valid_o <= next_valid_d;
-      next_bytes_o <= next_bytes_d;
+      next_valid_o <= step_d.next_valid;
+      next_bytes_o <= step_d.next_bytes;
     end
   end
 
@@ -275,18 +338,12 @@ module hfh_fanout_queue #(
       urgent_o     <= 1'b0;
       backlog_o    <= 1'b0;
     end else begin
-      items_o <= (items_d > MaxItems) ? 8'd255 : items_d[7:0];
-      present_o <= items_d != '0;
-      more_o <= items_d > OneItem;
-      if (info_count_d == '0) begin
-        head_bytes_o <= '0;
-      end else if (head_d.gap && !gap_done_d) begin
-        head_bytes_o <= GapRecordBytes;
-      end else begin
-        head_bytes_o <= head_d.bytes;
-      end
-      urgent_o  <= urgent_count_d != '0;
-      backlog_o <= occupancy_d > HalfDepth;
+      items_o      <= step_d.items_shown;
+      present_o    <= step_d.present;
+      more_o       <= step_d.more;
+      head_bytes_o <= step_d.head_bytes;
+      urgent_o     <= step_d.urgent;
+      backlog_o    <= write ? backlog_write : backlog_idle;
     end
   end
 
