@@ -1058,7 +1058,7 @@ Module            Work
 hfh_recov_alloc   pending bits, channel settings loaded at RECOV_COMMIT, allocation of contexts
 hfh_recov_answer  range answer queues, judgment of answers, command register of each lane
 hfh_recov_issue   reserved units, pick of a context in ISSUE, request RAM and request records
-hfh_recov_timer   tick count, deadline flags, pick of a timed out context
+hfh_recov_timer   tick count, deadline RAM and its scan, deadline flags, pick of a timed out context
 ================  ===============================================================================
 
 All updates of a context are made in hfh_recov_ctx in one cycle, and a free from hfh_seq wins over
@@ -1067,12 +1067,15 @@ every other update of the same context.
 Contexts
 ~~~~~~~~
 
-A context holds, in flops, its state, channel, gap slot, lane, generation, request kind, retries
-left, deadline, credit left and reserved buffer units. The generation survives reuse. The range last
-requested, the epoch and the session of the request sit in two hfh_ram_1r1w copies, one read when a
-range answer is judged and one read when the request record is written. hfh_recov_route keeps a
-third copy of the session and the snapshot sequence q of the last accepted frame, also behind
-hfh_ram_1r1w.
+A context holds in flops the fields that some pick, sum or check reads for every context in the
+same cycle: its state, channel, gap slot, lane, generation, request kind, reserved units, the units
+its request asks for, the requested, started and SNAP_BEGIN flags, and the end flag and packet
+count of `Timeouts and the end of a request`_. The generation survives reuse. The fields read for one
+context at a time sit behind hfh_ram_1r1w. The range last requested or reported lost, with the
+retries left, is read when a range answer is judged. The range, epoch and session of the request are
+read when the request record is written. The credit left is read by hfh_recov_rx with each response
+header, and the deadline by the scan of hfh_recov_timer. hfh_recov_route keeps a copy of the session
+and the snapshot sequence q of the last accepted frame, also behind hfh_ram_1r1w.
 
 ===========  ================================================================================
 State        Meaning
@@ -1083,7 +1086,8 @@ RANGE_WAIT   the RECOV_RANGE answer is due
 ISSUE        waits for buffer credit and for space in ring 16
 ISSUING      the request record is read from RAM and offered to hfh_delivery
 OUTSTANDING  the request is out, its deadline runs and its credit takes response frames
-LOST_WAIT    RECOV_LOST was sent, and the context waits for RECOV_CLOSED or a RECOV_RANGE
+LOST_QUERY   RECOV_LOST was sent, and RECOV_QUERY is to be sent to confirm it
+LOST_WAIT    the RECOV_RANGE answer to that query is due
 ===========  ================================================================================
 
 Each event from hfh_seq is registered once as it enters hfh_recov_ctx and takes effect in the next
@@ -1095,14 +1099,15 @@ registered, and in the next cycle the lowest pending slot of that group takes th
 context, which starts in QUERY with the channel's retries and kind SNAPSHOT when the snapshot flag
 was set. RECOV_CLOSED clears the pending bit and frees the context of its (channel, slot),
 RECOV_CANCEL does the same for every slot of the channel, and RECOV_COMMIT loads the recovery mode,
-request_timeout and retries of its channel from channel_cfg_i.
+request_timeout and retries of its channel from channel_cfg_i. The retries of a context are taken
+from the channel settings when its first range answer is judged.
 
 Requests
 ~~~~~~~~
 
 Each lane has one command register. A range judgment that needs RECOV_LOST or RECOV_SNAPSHOT_WAIT
-goes first, and otherwise the lowest context in QUERY of that lane sends RECOV_QUERY, while fewer
-than 4 queries of the lane wait for an answer. hfh_seq answers each query with one RECOV_RANGE,
+goes first, and otherwise the lowest context in QUERY or LOST_QUERY of that lane sends RECOV_QUERY,
+while fewer than 4 queries of the lane wait for an answer. hfh_seq answers each query with one RECOV_RANGE,
 which enters a queue of 8 per lane. One answer per cycle is judged, alternating between the lanes,
 against the range that the context last requested. An answer for a context that is not in
 RANGE_WAIT or LOST_WAIT, or whose channel and slot differ, is ignored.
@@ -1112,20 +1117,28 @@ Answer                                            Next step
 ================================================  ==============================================================
 gap closed                                        the context is freed
 in LOST_WAIT, range unchanged                     the context is freed
-ring 16 disabled, or recovery mode NONE           RECOV_LOST with the answered range, then LOST_WAIT
+ring 16 disabled, or recovery mode NONE           RECOV_LOST with the answered range, then LOST_QUERY
 first answer, kind SNAPSHOT, gap not the head     RECOV_SNAPSHOT_WAIT, and the context is freed
 first answer                                      the answered range is requested
 range changed, or in LOST_WAIT                    retries restart at retries, and the answered range is requested
 range unchanged, retries left                     retries drop by one, and the answered range is requested
 range unchanged, none left, SNAPSHOT mode, head   a snapshot of the answered range, retries restart
 range unchanged, none left, SNAPSHOT mode         RECOV_SNAPSHOT_WAIT, and the context is freed
-range unchanged, none left, otherwise             RECOV_LOST with the answered range, then LOST_WAIT
+range unchanged, none left, otherwise             RECOV_LOST with the answered range, then LOST_QUERY
 ================================================  ==============================================================
 
 A gap that was filled in part, shrunk or grown since the last request is requested as it stands
 with its retries restored (Protocol models, Rules the models fixed, rule 7). A request that follows a snapshot whose SNAP_BEGIN was accepted has kind
-SNAPSHOT_CONTINUE. A request writes the range, epoch and session of the answer to the three RAM
-copies, and the context waits in ISSUE.
+SNAPSHOT_CONTINUE. A request writes the range and retries of the answer to the range RAM and its
+range, epoch and session to the request and session RAMs, and the context waits in ISSUE. The units
+it asks for are set here (`Credit`_).
+
+After RECOV_LOST the context queries once more. hfh_seq takes the commands of a lane in order, so the
+answer shows whether the lost mark was applied. RECOV_LOST writes its range to the range RAM, and an
+unchanged answer frees the context while the lost gap waits to reach the head gap. A changed answer
+means that hfh_seq dropped RECOV_LOST because the gap moved first, and the gap is requested again
+with its retries restored. A context therefore never waits for a lost gap to reach the head, and
+the lost gap's RECOV_CLOSED later finds no context.
 
 One context at a time goes from ISSUE to the request port. Its entry is read from RAM, the record
 (kind KIND_REQUEST, line 3, urgent, one flit) is offered to hfh_delivery, and at the handshake the
@@ -1140,24 +1153,33 @@ the next generation, so answers to it fail the generation check once the context
 Credit
 ~~~~~~
 
-Each lane buffer holds 256 descriptors and 256 beats in hfh_frame_fifo queues over hfh_ram_1r1w.
-The free units of a lane are the smaller of its free descriptors and free beats. The units that
-a lane can still promise are its free units less the units reserved by its contexts and less 32
-units for frames that have left the recovery stream and are still in hfh_recov_rx or frame 4. A
-context in ISSUE is picked only when its lane can promise at least 88 units (2,048 bytes and the
-two descriptors of a snapshot). The request then reserves every unit its lane can promise, and its
-credit is 24 bytes per unit, less two units for a snapshot. A message of at least 24 bytes needs
-one descriptor and at most one beat per 24 bytes, so the frames of one request cannot fill more
-than it reserved. The reserved units of each lane are summed in two registered steps, and the
-comparison with the 88-unit floor is registered once more. After each record the pick waits 4
-cycles, so the next pick sees the units the record reserved. The floor is checked again against the
-current units when the record is written, and a context that no longer meets it, or that was freed
-after the pick, goes back without a record.
+Each lane buffer holds 1,024 descriptors and 1,024 beats in hfh_frame_fifo queues over hfh_ram_1r1w.
+The free units of a lane are the smaller of its free descriptors and free beats. The units that a
+lane can still promise are its free units less the units reserved by its contexts and less 32 units
+for frames that have left the recovery stream and are still in hfh_recov_rx or frame 4.
 
-The reservation of a context is returned when its request ends (its LAST descriptor was taken, it
-timed out, or the context was freed), except while a frame of that context is still arriving on the
-stream, in which case it is returned when that frame has ended. The frame's remaining beats then
-lie within the 32 transit units.
+The units a request asks for are set when its range answer is judged. A retransmission of a range of
+m positions asks for 5m + 4 units, at least 24 and at most 224 (the chunk). A snapshot, a snapshot
+continuation and a retry of an unchanged range ask for the chunk, so a message too long for the
+range rule gets through on the retry. A request that asks for fewer than 88 units is picked only
+when its lane can promise all of them, and a larger one when its lane can promise 88 (2,048 bytes
+and the two descriptors of a snapshot). The request reserves what it asked for, or all its lane can
+promise if that is less, and its credit is 24 bytes per reserved unit, less two units for a
+snapshot. A message of at least 24 bytes needs one descriptor and at most one beat per 24 bytes, so
+the frames of one request cannot fill more than it reserved. With the buffers empty, 18 requests of
+10 positions are outstanding on each lane at once.
+
+The reserved units of each lane are summed in two registered steps, and the units a lane can
+promise are registered once more. After each record the pick waits 4 cycles, so the next pick sees
+the units the record reserved. The units are checked again when the record is written, and a context
+that no longer meets its floor, or that was freed after the pick, goes back without a record. While
+the record waits, its credit is written to the credit RAM of hfh_recov_rx in a cycle in which no
+frame is accepted, and the record is offered once the credit is written.
+
+The reservation of a context is returned when its request ends (its LAST descriptor was taken, an
+empty LAST frame ended it, it timed out, or the context was freed), except while a frame of that
+context is still arriving on the stream, in which case it is returned when that frame has ended.
+The frame's remaining beats then lie within the 32 transit units.
 
 Responses
 ~~~~~~~~~
@@ -1166,8 +1188,11 @@ hfh_recov_rx registers the stream and takes one beat per cycle. recovery_tready_
 reset. After reset it discards beats up to and including the next tlast. The first beat of a frame
 is the response header, checked in this order: a full 16-byte beat with magic 0xA1
 (RESPONSE_FORMAT), a context in range and not free (RESPONSE_CONTEXT), the context's generation
-(RESPONSE_GENERATION), and 16 + packet length within the credit left (RESPONSE_CREDIT). A frame that
-fails is discarded to its tlast and counted. A frame that passes takes its bytes from the credit,
+(RESPONSE_GENERATION), and a context in OUTSTANDING with 16 + packet length within its credit left
+(RESPONSE_CREDIT). A frame that fails is discarded to its tlast and counted. The credit RAM is read
+with the beat that enters the input register, so the header check finds the credit there, and an
+accepted frame writes the remainder back in the cycle of its header. A write in the cycle of the
+read is taken from a register instead of the RAM. A frame that passes takes its bytes from the credit,
 and its packet goes to frame 4 one beat per cycle with line R, the channel, context and generation
 of the context, time_i of the header beat as its timestamp, and the LAST and SNAP_END flags in bits
 0 and 1 of port. Bytes past the packet length are dropped. tuser on the last beat, or a frame that
@@ -1196,13 +1221,26 @@ Timeouts and the end of a request
 
 When hfh_seq takes from a lane buffer a descriptor that carries LAST and ends its frame, and its
 generation is the context's, the context leaves OUTSTANDING and queries again, so the answer
-reflects every message of the response. The deadline is the tick count at the handshake plus
-request_timeout (0 acts as 1). Each cycle every OUTSTANDING context compares its deadline with the
-tick count into a registered flag, and the lowest flagged context times out in the next cycle,
-counts TIMEOUTS and queries again. In both cases the credit left drops to 0, so a later frame of
-that request is dropped as RESPONSE_CREDIT, and the next request carries a new generation. A context
-is freed when hfh_seq reports its gap closed or its channel changed session, and a late response
-to a freed or reused context fails the context or generation check.
+reflects every message of the response.
+
+A frame flagged LAST with packet length 0 reaches no lane. It sets the end flag of its context, and
+the request ends once the packet count of the context is 0. The count rises when a frame with a
+packet is accepted and falls when a lane takes the descriptor that ends a packet of the context's
+generation (SNAP_BEGIN and SNAP_END descriptors aside), or when hfh_recov_route drops it for its
+session. The query that follows therefore also reflects every message of the response. A packet
+that frame 4 cuts before its first descriptor is never counted down, and the request then ends at
+its timeout. The count stops at 31, and a request that reaches it ends at its timeout too.
+
+The deadline is written to a RAM in hfh_recov_timer at the handshake, as the tick count plus
+request_timeout (0 acts as 1). A scan reads one context per cycle and sets the deadline flag of an
+OUTSTANDING context whose deadline equals the tick count. A read in the cycle of the deadline write
+is not judged. Every context is visited within CFG.num_contexts cycles and a tick lasts at least 256,
+so no deadline tick is missed. The lowest flagged context times out in the next cycle, counts
+TIMEOUTS and queries again. Whatever ends a request, its credit is gone, because only an OUTSTANDING
+context passes the credit check, so a later frame of that request is dropped as RESPONSE_CREDIT,
+and the next request carries a new generation. A context is freed when hfh_seq reports its gap
+closed or its channel changed session, and a late response to a freed or reused context fails the
+context or generation check.
 
 Snapshots
 ~~~~~~~~~
@@ -1734,10 +1772,11 @@ drain list positions        hfh_gap, each         64 x 64 bits                  
 cells and descriptors       hfh_buf               8 x 2,048 x 620 bits          8 x 128 x 620 bits     hfh_ram_sp
 cell links                  hfh_buf               8 x 2,048 x 14 bits           8 x 128 x 14 bits      hfh_ram_1r1w
 free cell FIFOs             hfh_buf               8 x 2,048 x 11 bits           8 x 128 x 7 bits       hfh_ram_1r1w
-context ranges              hfh_recov             64 x (128, 216, 80, 64) bits  16 x the same          hfh_ram_1r1w
-context fields              hfh_recov             64 x 71 bits                  16 x 71 bits           flops
+context ranges              hfh_recov             64 x (132, 216, 80, 64) bits  16 x the same          hfh_ram_1r1w
+context credit, deadline    hfh_recov             64 x 16 bits each             16 x 16 bits each      hfh_ram_1r1w
+context fields              hfh_recov             64 x 49 bits                  16 x 49 bits           flops
 range answer queues         hfh_recov             2 x 8 x 232 bits              same                   flops
-response buffer             hfh_recov, per lane   256 x 296 and 256 x 513 bits  same                   hfh_ram_1r1w
+response buffer             hfh_recov, per lane   1,024 x 296 and 513 bits      same                   hfh_ram_1r1w
 queue beats                 hfh_fanout            32 x 128 x 512 bits           8 x 128 x 512 bits     hfh_ram_1r1w
 queue descriptors           hfh_fanout            32 x 128 x 315 bits           8 x 128 x 315 bits     hfh_ram_1r1w
 queue items                 hfh_fanout            32 x 128 x 28 bits            8 x 128 x 28 bits      hfh_ram_1r1w
@@ -1763,9 +1802,14 @@ copy of the fields it uses behind hfh_ram_1r1w, written by the broadcast and rea
 stage of its own. The drain pause would keep only the ring masks (64 x 16 bits) in flops of its own.
 The commit handshake would then wait until every copy has been written.
 
-The context fields of hfh_recov (4,544 bits at full size) are one flop array per field, the largest
-64 x 16 bits, because the response checks, the allocation, the issue pick and the deadline compare
-read every context in parallel.
+The context fields of hfh_recov that stay in flops (3,136 bits at full size, the deadline flags
+included) are read for every context in the same cycle. The free by hfh_seq compares channel and
+slot, the allocation and the query and issue picks read the state, lane and units asked for, the
+lane sums add the reserved units, and the response checks read the state and generation. The packet
+count and the snapshot flags are also written by the stream and by both lanes in one cycle, which one
+RAM write port could not take. The credit, the deadline, the retries and the ranges are read for one
+context at a time, so they sit behind hfh_ram_1r1w, and the deadline compare is a scan of one
+context per cycle.
 
 Budgets
 -------

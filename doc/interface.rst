@@ -983,12 +983,22 @@ record that leaves after its context was freed also uses up a generation, so a
 response to it is counted as ``RESPONSE_GENERATION`` once the context is reused.
 
 The credit is 24 bytes for each unit of the response buffer of the channel's
-lane that no other request holds, where a unit is one message descriptor and
-one 64-byte beat. Each lane buffer has 256 units, and 32 of them are kept for
-frames still on their way, so a credit lies between 2,112 bytes (2,064 for a
-snapshot, which keeps two units for its SNAP_BEGIN and SNAP_END records) and
-5,376 bytes. A request waits until its lane can give it that much. A server
-must split its answer into frames that stay within the credit.
+lane that the request reserves, where a unit is one message descriptor and one
+64-byte beat. Each lane buffer has 1,024 units, and 32 of them are kept for
+frames still on their way. A retransmission of a range of *m* positions asks
+for 5 x *m* + 4 units, at least 24 and at most 224. A retry of an unchanged
+range and a snapshot ask for 224. A request waits until its lane can give it
+what it asks for, or 88 units when it asks for more, and then reserves what it
+asked for or all the lane can give, whichever is less. A credit therefore lies
+between 576 and 5,376 bytes, and between 2,064 and 5,328 bytes for a snapshot,
+which keeps two units for its SNAP_BEGIN and SNAP_END records. A server must
+split its answer into frames that stay within the credit.
+
+A message longer than the credit of its request less 16 bytes and the packet
+header (540 bytes with a 20-byte header in the smallest credit) is carried only
+by the retry of an unchanged range, so a channel with such messages needs
+``retries`` of at least 1. The same holds for a channel with packet
+sequencing, whose positions count packets.
 
 Recovery responses
 ------------------
@@ -1012,7 +1022,9 @@ Offset  Bytes  Content
 
 The start of frame time of a response frame, which its MESSAGE and
 SNAP_MESSAGE records carry, is ``time_i`` in the cycle in which its header beat
-is accepted. LAST marks the final frame of the response to one request. Bytes after the
+is accepted. LAST marks the final frame of the response to one request. A
+frame flagged LAST with packet length 0 carries no packet. It ends the request
+once sequencing has taken every message of the frames accepted before it. Bytes after the
 packet length are ignored. For the credit, a frame counts 16 + packet length
 bytes. A server answers a retransmission request from its first position on,
 splits the answer into frames that stay within the credit, and sets LAST on the
@@ -1039,7 +1051,8 @@ message and is counted once, at its first message. A frame that passed the
 earlier rows takes its bytes from the credit even when its session fails. Once
 sequencing has taken the last message of the frame flagged LAST, or the request
 has timed out, no credit is left, so further frames of that request are dropped
-as ``RESPONSE_CREDIT``. ``RESPONSE_ERROR`` can also end a frame whose first
+as ``RESPONSE_CREDIT``. The same holds once an empty frame flagged LAST
+has ended the request. ``RESPONSE_ERROR`` can also end a frame whose first
 messages have been released, which then stand as with a MAC frame. A frame of a
 foreign session that also ends in error is counted under both rows. Framing
 errors of response packets are counted in ``RESPONSE_SPLIT``, ``RESPONSE_COUNT``

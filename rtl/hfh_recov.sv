@@ -43,18 +43,23 @@ module hfh_recov
   localparam int unsigned NumContexts = CFG.num_contexts;
 
   // context views shared by the response path
-  logic                 ctx_open        [NumContexts];
-  logic [          7:0] ctx_generation  [NumContexts];
-  logic [  CreditW-1:0] ctx_credit      [NumContexts];
-  logic [ ChannelW-1:0] ctx_channel     [NumContexts];
-  logic                 ctx_snapshot    [NumContexts];
-  logic                 ctx_begin_due   [NumContexts];
+  logic                 ctx_open             [NumContexts];
+  logic                 ctx_outstanding      [NumContexts];
+  logic [          7:0] ctx_generation       [NumContexts];
+  logic [ ChannelW-1:0] ctx_channel          [NumContexts];
+  logic                 ctx_snapshot         [NumContexts];
+  logic                 ctx_begin_due        [NumContexts];
 
   // response input
   logic                 accept;
   logic [ ContextW-1:0] accept_context;
-  logic [    LengthW:0] accept_bytes;
+  logic                 accept_forward;
+  logic                 accept_end;
   logic                 accept_snapshot;
+  logic                 credit_write;
+  logic [ ContextW-1:0] credit_write_context;
+  logic [  CreditW-1:0] credit_write_data;
+  logic                 credit_write_ready;
   logic [PositionW-1:0] accept_sequence;
   logic                 holding;
   logic [ ContextW-1:0] holding_context;
@@ -67,29 +72,34 @@ module hfh_recov
   hfh_recov_rx #(
       .CFG(CFG)
   ) u_rx (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .time_i           (time_i),
-      .axis_i           (recovery_axis_i),
-      .tready_o         (recovery_tready_o),
-      .ctx_open_i       (ctx_open),
-      .ctx_generation_i (ctx_generation),
-      .ctx_credit_i     (ctx_credit),
-      .ctx_channel_i    (ctx_channel),
-      .frame_valid_o    (frame_valid_o),
-      .frame_o          (frame_o),
-      .accept_o         (accept),
-      .accept_context_o (accept_context),
-      .accept_bytes_o   (accept_bytes),
-      .accept_snapshot_o(accept_snapshot),
-      .accept_sequence_o(accept_sequence),
-      .holding_o        (holding),
-      .holding_context_o(holding_context),
-      .stat_format_o    (stat_format),
-      .stat_context_o   (stat_context),
-      .stat_generation_o(stat_generation),
-      .stat_credit_o    (stat_credit),
-      .stat_error_o     (stat_error)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .time_i                (time_i),
+      .axis_i                (recovery_axis_i),
+      .tready_o              (recovery_tready_o),
+      .ctx_open_i            (ctx_open),
+      .ctx_outstanding_i     (ctx_outstanding),
+      .ctx_generation_i      (ctx_generation),
+      .ctx_channel_i         (ctx_channel),
+      .credit_write_i        (credit_write),
+      .credit_write_context_i(credit_write_context),
+      .credit_write_data_i   (credit_write_data),
+      .credit_write_ready_o  (credit_write_ready),
+      .frame_valid_o         (frame_valid_o),
+      .frame_o               (frame_o),
+      .accept_o              (accept),
+      .accept_context_o      (accept_context),
+      .accept_forward_o      (accept_forward),
+      .accept_end_o          (accept_end),
+      .accept_snapshot_o     (accept_snapshot),
+      .accept_sequence_o     (accept_sequence),
+      .holding_o             (holding),
+      .holding_context_o     (holding_context),
+      .stat_format_o         (stat_format),
+      .stat_context_o        (stat_context),
+      .stat_generation_o     (stat_generation),
+      .stat_credit_o         (stat_credit),
+      .stat_error_o          (stat_error)
   );
 
   // frame 4 output to the lane buffers
@@ -98,48 +108,56 @@ module hfh_recov
   logic [SessionW-1:0] session_write_data;
   logic                begin_sent;
   logic [ContextW-1:0] begin_sent_context;
-  logic [   UnitW-1:0] free_units            [NumLanes];
-  logic                last_taken            [NumLanes];
-  logic [ContextW-1:0] last_taken_context    [NumLanes];
-  logic [         7:0] last_taken_generation [NumLanes];
+  logic [   UnitW-1:0] free_units                [NumLanes];
+  logic                last_taken                [NumLanes];
+  logic [ContextW-1:0] last_taken_context        [NumLanes];
+  logic [         7:0] last_taken_generation     [NumLanes];
+  logic                packet_taken              [NumLanes];
+  logic                packet_dropped;
+  logic [ContextW-1:0] packet_dropped_context;
+  logic [         7:0] packet_dropped_generation;
   logic                stat_response;
   logic                stat_session;
 
   hfh_recov_route #(
       .CFG(CFG)
   ) u_route (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .frame_desc_valid_i     (frame_desc_valid_i),
-      .frame_desc_i           (frame_desc_i),
-      .frame_desc_ready_o     (frame_desc_ready_o),
-      .frame_beat_valid_i     (frame_beat_valid_i),
-      .frame_beat_i           (frame_beat_i),
-      .frame_beat_ready_o     (frame_beat_ready_o),
-      .channel_lane_i         (channel_lane_i),
-      .session_write_i        (session_write),
-      .session_write_context_i(session_write_context),
-      .session_write_data_i   (session_write_data),
-      .ctx_generation_i       (ctx_generation),
-      .ctx_snapshot_i         (ctx_snapshot),
-      .ctx_begin_due_i        (ctx_begin_due),
-      .accept_i               (accept),
-      .accept_context_i       (accept_context),
-      .accept_sequence_i      (accept_sequence),
-      .begin_sent_o           (begin_sent),
-      .begin_sent_context_o   (begin_sent_context),
-      .lane_desc_valid_o      (lane_desc_valid_o),
-      .lane_desc_o            (lane_desc_o),
-      .lane_desc_ready_i      (lane_desc_ready_i),
-      .lane_beat_valid_o      (lane_beat_valid_o),
-      .lane_beat_o            (lane_beat_o),
-      .lane_beat_ready_i      (lane_beat_ready_i),
-      .free_units_o           (free_units),
-      .last_taken_o           (last_taken),
-      .last_taken_context_o   (last_taken_context),
-      .last_taken_generation_o(last_taken_generation),
-      .stat_response_o        (stat_response),
-      .stat_session_o         (stat_session)
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .frame_desc_valid_i         (frame_desc_valid_i),
+      .frame_desc_i               (frame_desc_i),
+      .frame_desc_ready_o         (frame_desc_ready_o),
+      .frame_beat_valid_i         (frame_beat_valid_i),
+      .frame_beat_i               (frame_beat_i),
+      .frame_beat_ready_o         (frame_beat_ready_o),
+      .channel_lane_i             (channel_lane_i),
+      .session_write_i            (session_write),
+      .session_write_context_i    (session_write_context),
+      .session_write_data_i       (session_write_data),
+      .ctx_generation_i           (ctx_generation),
+      .ctx_snapshot_i             (ctx_snapshot),
+      .ctx_begin_due_i            (ctx_begin_due),
+      .accept_i                   (accept),
+      .accept_context_i           (accept_context),
+      .accept_sequence_i          (accept_sequence),
+      .begin_sent_o               (begin_sent),
+      .begin_sent_context_o       (begin_sent_context),
+      .lane_desc_valid_o          (lane_desc_valid_o),
+      .lane_desc_o                (lane_desc_o),
+      .lane_desc_ready_i          (lane_desc_ready_i),
+      .lane_beat_valid_o          (lane_beat_valid_o),
+      .lane_beat_o                (lane_beat_o),
+      .lane_beat_ready_i          (lane_beat_ready_i),
+      .free_units_o               (free_units),
+      .last_taken_o               (last_taken),
+      .last_taken_context_o       (last_taken_context),
+      .last_taken_generation_o    (last_taken_generation),
+      .packet_taken_o             (packet_taken),
+      .packet_dropped_o           (packet_dropped),
+      .packet_dropped_context_o   (packet_dropped_context),
+      .packet_dropped_generation_o(packet_dropped_generation),
+      .stat_response_o            (stat_response),
+      .stat_session_o             (stat_session)
   );
 
   // contexts, requests and commands
@@ -149,45 +167,54 @@ module hfh_recov
   hfh_recov_ctx #(
       .CFG(CFG)
   ) u_ctx (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .tick_i                 (tick_i),
-      .time_i                 (time_i),
-      .seq_event_valid_i      (seq_event_valid_i),
-      .seq_event_i            (seq_event_i),
-      .seq_cmd_valid_o        (seq_cmd_valid_o),
-      .seq_cmd_o              (seq_cmd_o),
-      .seq_cmd_ready_i        (seq_cmd_ready_i),
-      .request_valid_o        (request_valid_o),
-      .request_flit_o         (request_flit_o),
-      .request_ready_i        (request_ready_i),
-      .request_space_ok_i     (request_space_ok_i),
-      .request_ring_enable_i  (request_ring_enable_i),
-      .channel_cfg_i          (channel_cfg_i),
-      .channel_lane_i         (channel_lane_i),
-      .free_units_i           (free_units),
-      .accept_i               (accept),
-      .accept_context_i       (accept_context),
-      .accept_bytes_i         (accept_bytes),
-      .accept_snapshot_i      (accept_snapshot),
-      .holding_i              (holding),
-      .holding_context_i      (holding_context),
-      .begin_sent_i           (begin_sent),
-      .begin_sent_context_i   (begin_sent_context),
-      .last_taken_i           (last_taken),
-      .last_taken_context_i   (last_taken_context),
-      .last_taken_generation_i(last_taken_generation),
-      .ctx_open_o             (ctx_open),
-      .ctx_generation_o       (ctx_generation),
-      .ctx_credit_o           (ctx_credit),
-      .ctx_channel_o          (ctx_channel),
-      .ctx_snapshot_o         (ctx_snapshot),
-      .ctx_begin_due_o        (ctx_begin_due),
-      .session_write_o        (session_write),
-      .session_write_context_o(session_write_context),
-      .session_write_data_o   (session_write_data),
-      .stat_request_o         (stat_request),
-      .stat_timeout_o         (stat_timeout)
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .tick_i                     (tick_i),
+      .time_i                     (time_i),
+      .seq_event_valid_i          (seq_event_valid_i),
+      .seq_event_i                (seq_event_i),
+      .seq_cmd_valid_o            (seq_cmd_valid_o),
+      .seq_cmd_o                  (seq_cmd_o),
+      .seq_cmd_ready_i            (seq_cmd_ready_i),
+      .request_valid_o            (request_valid_o),
+      .request_flit_o             (request_flit_o),
+      .request_ready_i            (request_ready_i),
+      .request_space_ok_i         (request_space_ok_i),
+      .request_ring_enable_i      (request_ring_enable_i),
+      .channel_cfg_i              (channel_cfg_i),
+      .channel_lane_i             (channel_lane_i),
+      .free_units_i               (free_units),
+      .accept_i                   (accept),
+      .accept_context_i           (accept_context),
+      .accept_forward_i           (accept_forward),
+      .accept_end_i               (accept_end),
+      .accept_snapshot_i          (accept_snapshot),
+      .holding_i                  (holding),
+      .holding_context_i          (holding_context),
+      .begin_sent_i               (begin_sent),
+      .begin_sent_context_i       (begin_sent_context),
+      .last_taken_i               (last_taken),
+      .last_taken_context_i       (last_taken_context),
+      .last_taken_generation_i    (last_taken_generation),
+      .packet_taken_i             (packet_taken),
+      .packet_dropped_i           (packet_dropped),
+      .packet_dropped_context_i   (packet_dropped_context),
+      .packet_dropped_generation_i(packet_dropped_generation),
+      .ctx_open_o                 (ctx_open),
+      .ctx_outstanding_o          (ctx_outstanding),
+      .ctx_generation_o           (ctx_generation),
+      .ctx_channel_o              (ctx_channel),
+      .ctx_snapshot_o             (ctx_snapshot),
+      .ctx_begin_due_o            (ctx_begin_due),
+      .session_write_o            (session_write),
+      .session_write_context_o    (session_write_context),
+      .session_write_data_o       (session_write_data),
+      .credit_write_o             (credit_write),
+      .credit_write_context_o     (credit_write_context),
+      .credit_write_data_o        (credit_write_data),
+      .credit_write_ready_i       (credit_write_ready),
+      .stat_request_o             (stat_request),
+      .stat_timeout_o             (stat_timeout)
   );
 
   // counter increments, registered

@@ -15,7 +15,7 @@ module hfh_recov_alloc
     input  hfh_recov_event_t                      seq_event_i      [   CFG.num_lanes],
     input  hfh_channel_cfg_t                      channel_cfg_i    [CFG.num_channels],
     input  ctx_state_e                            state_i          [CFG.num_contexts],
-    input  logic              [        UnitW-1:0] units_i          [CFG.num_contexts],
+    input  logic              [     ReserveW-1:0] units_i          [CFG.num_contexts],
     input  logic                                  release_i        [CFG.num_contexts],
     output logic                                  alloc_go_o,
     output logic              [ContextIndexW-1:0] alloc_index_o,

@@ -22,7 +22,6 @@ module hfh_recov_answer
     input  logic              [         GapW-1:0] slot_i               [CFG.num_contexts],
     input  logic                                  lane_i               [CFG.num_contexts],
     input  request_kind_e                         kind_i               [CFG.num_contexts],
-    input  logic              [              3:0] retries_i            [CFG.num_contexts],
     input  logic                                  requested_i          [CFG.num_contexts],
     input  logic                                  started_i            [CFG.num_contexts],
     input  logic                                  free_now_i           [CFG.num_contexts],
@@ -35,7 +34,7 @@ module hfh_recov_answer
     output logic                                  decide_lost_o,
     output logic                                  decide_wait_o,
     output request_kind_e                         decide_kind_o,
-    output logic              [              3:0] decide_retries_o,
+    output logic              [     ReserveW-1:0] decide_units_o,
     output logic                                  entry_write_o,
     output logic              [ContextIndexW-1:0] entry_write_index_o,
     output request_entry_t                        entry_write_data_o
@@ -94,14 +93,18 @@ module hfh_recov_answer
     range_pop[answer_pick_lane] = answer_take;
   end
 
+  // the range last requested or reported lost, with the retries left for it
+  logic       range_write;
+  logic [3:0] decide_retries;
+
   hfh_ram_1r1w #(
       .DEPTH(NumContexts),
       .WIDTH($bits(range_t))
   ) u_range (
       .clk_i(clk_i),
-      .write_i(entry_write_o),
+      .write_i(range_write),
       .write_addr_i(entry_write_index_o),
-      .write_data_i({answer_q.first, answer_q.last}),
+      .write_data_i({answer_q.first, answer_q.last, decide_retries}),
       .read_i(answer_take),
       .read_addr_i (range_queue_q[answer_pick_lane][range_read_q[answer_pick_lane]]
                        .request_context[ContextIndexW-1:0]),
@@ -133,19 +136,24 @@ module hfh_recov_answer
       && !free_now_i[answer_index];
   assign lost_wait = state_i[answer_index] == CTX_LOST_WAIT;
 
+  // A retry of an unchanged range asks for the whole chunk, so a message larger than the range
+  // rule allows for still gets through.
   always_comb begin
+    logic retry;
+    retry            = 1'b0;
     decide_free_o    = 1'b0;
     decide_request_o = 1'b0;
     decide_lost_o    = 1'b0;
     decide_wait_o    = 1'b0;
     decide_kind_o    = kind_i[answer_index];
-    decide_retries_o = retries_i[answer_index];
+    decide_retries   = old_range.retries;
     if (match && (state_i[answer_index] == CTX_RANGE_WAIT || lost_wait)) begin
       if (!answer_q.open || (lost_wait && unchanged)) begin
         decide_free_o = 1'b1;
       end else if (!request_ring_enable_i || settings.recovery == RECOVER_NONE) begin
         decide_lost_o = 1'b1;
       end else if (!requested_i[answer_index]) begin
+        decide_retries = settings.retries;
         if (kind_i[answer_index] != REQUEST_RETRANSMIT && !answer_q.head) begin
           decide_wait_o = 1'b1;
         end else begin
@@ -153,15 +161,16 @@ module hfh_recov_answer
         end
       end else if (!unchanged || lost_wait) begin
         decide_request_o = 1'b1;
-        decide_retries_o = settings.retries;
-      end else if (retries_i[answer_index] != '0) begin
+        decide_retries   = settings.retries;
+      end else if (old_range.retries != '0) begin
         decide_request_o = 1'b1;
-        decide_retries_o = retries_i[answer_index] - 4'd1;
+        decide_retries   = old_range.retries - 4'd1;
+        retry            = 1'b1;
       end else if (kind_i[answer_index] == REQUEST_RETRANSMIT && settings.recovery == RECOVER_SNAPSHOT) begin
         if (answer_q.head) begin
           decide_request_o = 1'b1;
           decide_kind_o    = REQUEST_SNAPSHOT;
-          decide_retries_o = settings.retries;
+          decide_retries = settings.retries;
         end else begin
           decide_wait_o = 1'b1;
         end
@@ -172,6 +181,8 @@ module hfh_recov_answer
         decide_kind_o = REQUEST_SNAPSHOT_CONTINUE;
       end
     end
+    decide_units_o = decide_kind_o != REQUEST_RETRANSMIT || retry ? ReserveW'(ChunkUnits)
+        : range_units(answer_q.span);
   end
 
   assign answer_cmd = decide_lost_o || decide_wait_o;
@@ -179,7 +190,8 @@ module hfh_recov_answer
   assign apply_o = answer_done && match && (state_i[answer_index] == CTX_RANGE_WAIT || lost_wait);
   assign apply_index_o = answer_index;
 
-  // the request and range RAMs take the answered range and session
+  // the request and session RAMs take the answered range and session
+  assign range_write = apply_o && (decide_request_o || decide_lost_o);
   assign entry_write_o = answer_done && decide_request_o;
   assign entry_write_index_o = answer_index;
   assign entry_write_data_o = '{
@@ -200,7 +212,8 @@ module hfh_recov_answer
       found            = 1'b0;
       query_index_o[l] = '0;
       for (int unsigned c = 0; c < NumContexts; c++) begin
-        if (!found && state_i[c] == CTX_QUERY && lane_i[c] == 1'(l) && !free_now_i[c]) begin
+        if (!found && (state_i[c] == CTX_QUERY || state_i[c] == CTX_LOST_QUERY)
+            && lane_i[c] == 1'(l) && !free_now_i[c]) begin
           found            = 1'b1;
           query_index_o[l] = ContextIndexW'(c);
         end
@@ -261,6 +274,10 @@ module hfh_recov_answer
       end
     end
 
+    // positions of the answered range, saturated
+    logic [PositionW-1:0] span;
+    assign span = seq_event_i[l].last - seq_event_i[l].first + PositionW'(1);
+
     always_ff @(posedge clk_i) begin
       if (range_push[l]) begin
         range_queue_q[l][range_write_q[l]] <= '{
@@ -271,6 +288,7 @@ module hfh_recov_answer
             head: seq_event_i[l].head,
             first: seq_event_i[l].first,
             last: seq_event_i[l].last,
+            span: span < PositionW'((1 << SpanW) - 1) ? SpanW'(span) : '1,
             epoch: seq_event_i[l].epoch,
             session: seq_event_i[l].session
         };

@@ -16,14 +16,15 @@ module hfh_recov_issue
     input  logic                               request_ready_i,
     input  logic                               request_space_ok_i,
     input  logic                               request_ring_enable_i,
-    input  logic           [        UnitW-1:0] free_units_i         [   CFG.num_lanes],
-    input  ctx_state_e                         state_i              [CFG.num_contexts],
-    input  logic                               lane_i               [CFG.num_contexts],
-    input  logic           [     ChannelW-1:0] channel_i            [CFG.num_contexts],
-    input  logic           [              7:0] generation_i         [CFG.num_contexts],
-    input  request_kind_e                      kind_i               [CFG.num_contexts],
-    input  logic           [        UnitW-1:0] units_i              [CFG.num_contexts],
-    input  logic                               free_now_i           [CFG.num_contexts],
+    input  logic           [        UnitW-1:0] free_units_i          [   CFG.num_lanes],
+    input  ctx_state_e                         state_i               [CFG.num_contexts],
+    input  logic                               lane_i                [CFG.num_contexts],
+    input  logic           [     ChannelW-1:0] channel_i             [CFG.num_contexts],
+    input  logic           [              7:0] generation_i          [CFG.num_contexts],
+    input  request_kind_e                      kind_i                [CFG.num_contexts],
+    input  logic           [     ReserveW-1:0] units_i               [CFG.num_contexts],
+    input  logic           [     ReserveW-1:0] need_i                [CFG.num_contexts],
+    input  logic                               free_now_i            [CFG.num_contexts],
     input  logic                               entry_write_i,
     input  logic           [ContextIndexW-1:0] entry_write_index_i,
     input  request_entry_t                     entry_write_data_i,
@@ -32,14 +33,18 @@ module hfh_recov_issue
     output logic           [ContextIndexW-1:0] send_index_o,
     output logic                               abort_o,
     output logic                               done_o,
-    output logic           [        UnitW-1:0] done_units_o
+    output logic           [     ReserveW-1:0] done_units_o,
+    output logic                               credit_write_o,
+    output logic           [     ContextW-1:0] credit_write_context_o,
+    output logic           [      CreditW-1:0] credit_write_data_o,
+    input  logic                               credit_write_ready_i
 );
 
   localparam int unsigned NumLanes = CFG.num_lanes;
   localparam int unsigned NumContexts = CFG.num_contexts;
   localparam int unsigned SumGroup = 8;
   localparam int unsigned SumGroups = (NumContexts + SumGroup - 1) / SumGroup;
-  localparam int unsigned SumW = UnitW + ContextIndexW;
+  localparam int unsigned SumW = ReserveW + ContextIndexW;
 
   function automatic logic [ContextW-1:0] widen(input logic [ContextIndexW-1:0] index);
     logic [ContextW-1:0] wide;
@@ -49,16 +54,15 @@ module hfh_recov_issue
   endfunction
 
   // reserved units of each lane, summed in two registered steps
-  logic [ SumW-1:0] partial_q [NumLanes] [SumGroups];
-  logic [ SumW-1:0] reserved_q[NumLanes];
-  logic [UnitW-1:0] available [NumLanes];
-  logic             lane_ok_q [NumLanes];
+  logic [ SumW-1:0] partial_q  [NumLanes] [SumGroups];
+  logic [ SumW-1:0] reserved_q [NumLanes];
+  logic [UnitW-1:0] available_q[NumLanes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned l = 0; l < NumLanes; l++) begin
-        reserved_q[l] <= '0;
-        lane_ok_q[l]  <= 1'b0;
+        reserved_q[l]  <= '0;
+        available_q[l] <= '0;
         for (int unsigned g = 0; g < SumGroups; g++) begin
           partial_q[l][g] <= '0;
         end
@@ -66,6 +70,7 @@ module hfh_recov_issue
     end else begin
       for (int unsigned l = 0; l < NumLanes; l++) begin
         logic [SumW-1:0] total;
+        logic [  SumW:0] taken;
         total = '0;
         for (int unsigned g = 0; g < SumGroups; g++) begin
           logic [SumW-1:0] part;
@@ -81,19 +86,17 @@ module hfh_recov_issue
           total = total + partial_q[l][g];
         end
         reserved_q[l] <= total;
-        lane_ok_q[l]  <= 32'(available[l]) >= MinimumUnits + 2;
+        taken = {1'b0, reserved_q[l]} + (SumW + 1)'(TransitUnits);
+        available_q[l] <= (SumW + 1)'(free_units_i[l]) > taken
+            ? UnitW'((SumW + 1)'(free_units_i[l]) - taken) : '0;
       end
     end
   end
 
-  always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      logic [SumW:0] taken;
-      taken = {1'b0, reserved_q[l]} + (SumW + 1)'(TransitUnits);
-      available[l] = (SumW + 1)'(free_units_i[l]) > taken
-                   ? UnitW'((SumW + 1)'(free_units_i[l]) - taken) : '0;
-    end
-  end
+  // a request waits until its lane can promise its units, or the chunk floor for a larger one
+  function automatic logic [ReserveW-1:0] floor_of(input logic [ReserveW-1:0] asked);
+    return 32'(asked) < ChunkFloor ? asked : ReserveW'(ChunkFloor);
+  endfunction
 
   // pick, one record at a time through the request RAM
   typedef enum logic [1:0] {
@@ -106,7 +109,9 @@ module hfh_recov_issue
   issue_state_e                       state_q;
   logic           [ContextIndexW-1:0] index_q;
   logic           [              2:0] settle_q;
-  logic           [        UnitW-1:0] units_q;
+  logic           [     ReserveW-1:0] units_q;
+  logic           [      CreditW-1:0] credit_q;
+  logic                               written_q;
   hfh_flit_t                          flit_q;
   request_entry_t                     entry;
 
@@ -115,7 +120,10 @@ module hfh_recov_issue
     found        = 1'b0;
     pick_index_o = '0;
     for (int unsigned c = 0; c < NumContexts; c++) begin
-      if (!found && state_i[c] == CTX_ISSUE && !free_now_i[c] && lane_ok_q[lane_i[c]]) begin
+      if (!found && state_i[c] == CTX_ISSUE && !free_now_i[c]
+          && available_q[lane_i[c]] >= UnitW'(floor_of(
+              need_i[c]
+          ))) begin
         found        = 1'b1;
         pick_index_o = ContextIndexW'(c);
       end
@@ -140,30 +148,44 @@ module hfh_recov_issue
   // A record is withdrawn when the request ring is disabled, because the ring takes nothing
   // then, and it is put back when the lane buffer filled up between the pick and the record.
   // A context freed by its lane after the pick sends nothing.
-  logic             short;
-  logic             gone;
-  logic [UnitW-1:0] lane_units;
-  logic [     31:0] credit;
+  logic                short;
+  logic                gone;
+  logic [   UnitW-1:0] lane_units;
+  logic [ReserveW-1:0] need;
+  logic [ReserveW-1:0] granted;
+  logic [        31:0] credit;
 
-  assign lane_units = available[lane_i[index_q]];
-  assign credit = (kind_i[index_q] == REQUEST_RETRANSMIT ? 32'(lane_units) : 32'(lane_units) - 32'd2)
+  assign lane_units = available_q[lane_i[index_q]];
+  assign need = need_i[index_q];
+  assign granted = lane_units >= UnitW'(need) ? need : ReserveW'(lane_units);
+  assign credit = (kind_i[index_q] == REQUEST_RETRANSMIT ? 32'(granted) : 32'(granted) - 32'd2)
       * UnitBytes;
-  assign short = 32'(lane_units) < MinimumUnits + 2;
+  assign short = lane_units < UnitW'(floor_of(need));
   assign gone = state_i[index_q] != CTX_ISSUING;
   assign abort_o = (state_q == ISSUE_SEND && (short || gone))
       || (state_q == ISSUE_WAIT && !request_ring_enable_i);
-  assign done_o = state_q == ISSUE_WAIT && request_ready_i && request_ring_enable_i;
+  assign done_o = request_valid_o && request_ready_i && request_ring_enable_i;
+
+  // the credit is written while the record waits, and the record is offered once it is
+  assign credit_write_o = state_q == ISSUE_WAIT && !written_q && credit_write_ready_i;
+  assign credit_write_context_o = widen(index_q);
+  assign credit_write_data_o = credit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= ISSUE_IDLE;
-      index_q  <= '0;
-      units_q  <= '0;
-      settle_q <= '0;
-      flit_q   <= '0;
+      state_q   <= ISSUE_IDLE;
+      index_q   <= '0;
+      units_q   <= '0;
+      credit_q  <= '0;
+      written_q <= 1'b0;
+      settle_q  <= '0;
+      flit_q    <= '0;
     end else begin
       if (settle_q != '0) begin
         settle_q <= settle_q - 3'd1;
+      end
+      if (credit_write_o) begin
+        written_q <= 1'b1;
       end
       case (state_q)
         ISSUE_IDLE: begin
@@ -180,7 +202,9 @@ module hfh_recov_issue
             state_q <= ISSUE_IDLE;
           end else begin
             state_q <= ISSUE_WAIT;
-            units_q <= lane_units;
+            units_q <= granted;
+            credit_q <= CreditW'(credit);
+            written_q <= 1'b0;
             flit_q <= '0;
             flit_q.sop <= 1'b1;
             flit_q.eop <= 1'b1;
@@ -217,7 +241,7 @@ module hfh_recov_issue
     end
   end
 
-  assign request_valid_o = state_q == ISSUE_WAIT;
+  assign request_valid_o = state_q == ISSUE_WAIT && written_q;
   assign request_flit_o  = flit_q;
   assign send_index_o    = index_q;
   assign done_units_o    = units_q;
@@ -231,8 +255,9 @@ module hfh_recov_issue
   ));
 
   credit_floor_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_o |-> 32'(units_q) >= MinimumUnits + 2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> units_q >= floor_of(
+      need_i[index_q]
+  ) && units_q <= need_i[index_q]);
 
   pick_issue_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

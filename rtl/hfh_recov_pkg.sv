@@ -8,18 +8,30 @@ package hfh_recov_pkg;
   localparam int unsigned FlagSnapEnd = 2;
 
   // response buffer of each lane, in descriptors and beats
-  localparam int unsigned BufferDepth = 256;
+  localparam int unsigned BufferDepth = 1024;
   localparam int unsigned UnitW = $clog2(BufferDepth) + 1;
 
   // Units that can still be on their way from the recovery stream to a lane buffer after the
   // frame that carries them has ended. The credit of new requests leaves them out.
   localparam int unsigned TransitUnits = 32;
 
-  // a request waits until its credit reaches this many bytes
-  localparam int unsigned MinimumCredit = 2048;
+  // credit of one request, in units of 24 bytes
   localparam int unsigned UnitBytes = 24;
+  localparam int unsigned MinimumCredit = 2048;
   localparam int unsigned MinimumUnits = (MinimumCredit + UnitBytes - 1) / UnitBytes;
+  localparam int unsigned ChunkFloor = MinimumUnits + 2;
+  localparam int unsigned ChunkUnits = 224;
+  localparam int unsigned PositionUnits = 5;
+  localparam int unsigned FrameUnits = 4;
+  localparam int unsigned SmallestUnits = 24;
+  localparam int unsigned ReserveW = 8;
   localparam int unsigned CreditW = 16;
+
+  // positions of an answered range, saturated where the range rule reaches the chunk
+  localparam int unsigned SpanW = 6;
+
+  // response packets of one request between the stream and the lane
+  localparam int unsigned FlightW = 5;
 
   // queries awaiting an answer per lane, and the depth of the answer queue
   localparam int unsigned QueryLimit = 4;
@@ -39,7 +51,8 @@ package hfh_recov_pkg;
     CTX_ISSUE       = 3'd3,
     CTX_ISSUING     = 3'd4,
     CTX_OUTSTANDING = 3'd5,
-    CTX_LOST_WAIT   = 3'd6
+    CTX_LOST_WAIT   = 3'd6,
+    CTX_LOST_QUERY  = 3'd7
   } ctx_state_e;
 
   // per-channel settings loaded at RECOV_COMMIT
@@ -58,6 +71,7 @@ package hfh_recov_pkg;
     logic                          head;
     logic [hfh_pkg::PositionW-1:0] first;
     logic [hfh_pkg::PositionW-1:0] last;
+    logic [SpanW-1:0]              span;
     logic [hfh_pkg::EpochW-1:0]    epoch;
     logic [hfh_pkg::SessionW-1:0]  session;
   } range_answer_t;
@@ -66,6 +80,7 @@ package hfh_recov_pkg;
   typedef struct packed {
     logic [hfh_pkg::PositionW-1:0] first;
     logic [hfh_pkg::PositionW-1:0] last;
+    logic [3:0]                    retries;
   } range_t;
 
   typedef struct packed {
@@ -85,6 +100,15 @@ package hfh_recov_pkg;
   // meta.port of a response packet carries its LAST and SNAP_END flags through frame 4
   localparam int unsigned PortLast = 0;
   localparam int unsigned PortSnapEnd = 1;
+
+  // units a retransmission of span positions asks for
+  function automatic logic [ReserveW-1:0] range_units(input logic [SpanW-1:0] span);
+    int unsigned total;
+    total = PositionUnits * int'(span) + FrameUnits;
+    if (total < SmallestUnits) total = SmallestUnits;
+    if (total > ChunkUnits) total = ChunkUnits;
+    return ReserveW'(total);
+  endfunction
 
   // request payload, record offset 24 onward
   function automatic logic [hfh_pkg::BeatW-1:0] request_payload(

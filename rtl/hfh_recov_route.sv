@@ -15,28 +15,32 @@ module hfh_recov_route
     input  logic                         frame_beat_valid_i,
     input  hfh_beat_t                    frame_beat_i,
     output logic                         frame_beat_ready_o,
-    input  logic                         channel_lane_i         [CFG.num_channels],
+    input  logic                         channel_lane_i             [CFG.num_channels],
     input  logic                         session_write_i,
     input  logic         [ ContextW-1:0] session_write_context_i,
     input  logic         [ SessionW-1:0] session_write_data_i,
-    input  logic         [          7:0] ctx_generation_i       [CFG.num_contexts],
-    input  logic                         ctx_snapshot_i         [CFG.num_contexts],
-    input  logic                         ctx_begin_due_i        [CFG.num_contexts],
+    input  logic         [          7:0] ctx_generation_i           [CFG.num_contexts],
+    input  logic                         ctx_snapshot_i             [CFG.num_contexts],
+    input  logic                         ctx_begin_due_i            [CFG.num_contexts],
     input  logic                         accept_i,
     input  logic         [ ContextW-1:0] accept_context_i,
     input  logic         [PositionW-1:0] accept_sequence_i,
     output logic                         begin_sent_o,
     output logic         [ ContextW-1:0] begin_sent_context_o,
-    output logic                         lane_desc_valid_o      [   CFG.num_lanes],
-    output hfh_message_t                 lane_desc_o            [   CFG.num_lanes],
-    input  logic                         lane_desc_ready_i      [   CFG.num_lanes],
-    output logic                         lane_beat_valid_o      [   CFG.num_lanes],
-    output hfh_beat_t                    lane_beat_o            [   CFG.num_lanes],
-    input  logic                         lane_beat_ready_i      [   CFG.num_lanes],
-    output logic         [    UnitW-1:0] free_units_o           [   CFG.num_lanes],
-    output logic                         last_taken_o           [   CFG.num_lanes],
-    output logic         [ ContextW-1:0] last_taken_context_o   [   CFG.num_lanes],
-    output logic         [          7:0] last_taken_generation_o[   CFG.num_lanes],
+    output logic                         lane_desc_valid_o          [   CFG.num_lanes],
+    output hfh_message_t                 lane_desc_o                [   CFG.num_lanes],
+    input  logic                         lane_desc_ready_i          [   CFG.num_lanes],
+    output logic                         lane_beat_valid_o          [   CFG.num_lanes],
+    output hfh_beat_t                    lane_beat_o                [   CFG.num_lanes],
+    input  logic                         lane_beat_ready_i          [   CFG.num_lanes],
+    output logic         [    UnitW-1:0] free_units_o               [   CFG.num_lanes],
+    output logic                         last_taken_o               [   CFG.num_lanes],
+    output logic         [ ContextW-1:0] last_taken_context_o       [   CFG.num_lanes],
+    output logic         [          7:0] last_taken_generation_o    [   CFG.num_lanes],
+    output logic                         packet_taken_o             [   CFG.num_lanes],
+    output logic                         packet_dropped_o,
+    output logic         [ ContextW-1:0] packet_dropped_context_o,
+    output logic         [          7:0] packet_dropped_generation_o,
     output logic                         stat_response_o,
     output logic                         stat_session_o
 );
@@ -324,6 +328,8 @@ module hfh_recov_route
     // the response that carried LAST has been taken by the lane
     assign last_taken_o[l] = desc_pop && lane_desc_o[l].port[PortLast]
         && (lane_desc_o[l].last_in_packet || lane_desc_o[l].aborted);
+    assign packet_taken_o[l] = desc_pop && (lane_desc_o[l].last_in_packet || lane_desc_o[l].aborted)
+        && lane_desc_o[l].kind != KIND_SNAP_BEGIN && lane_desc_o[l].kind != KIND_SNAP_END;
     assign last_taken_context_o[l] = lane_desc_o[l].request_context;
     assign last_taken_generation_o[l] = lane_desc_o[l].generation;
 
@@ -341,9 +347,14 @@ module hfh_recov_route
     assign unused_room = ^{desc_room[1], beat_room[1]};
   end
 
+  // the end of a packet whose session failed never reaches a lane
+  assign packet_dropped_o = message_go && !session_ok && (desc_q.last_in_packet || desc_q.aborted);
+  assign packet_dropped_context_o = desc_q.request_context;
+  assign packet_dropped_generation_o = desc_q.generation;
+
   // one count per response packet, at its first descriptor
   assign stat_response_o = message_go && desc_q.first_in_packet && session_ok;
-  assign stat_session_o  = message_go && desc_q.first_in_packet && !session_ok;
+  assign stat_session_o = message_go && desc_q.first_in_packet && !session_ok;
 
   logic unused;
   assign unused = ^{frame_beat_i.last, session_write_context_i, accept_context_i};

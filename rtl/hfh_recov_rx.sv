@@ -12,15 +12,20 @@ module hfh_recov_rx
     input  logic              [    TimeW-1:0] time_i,
     input  hfh_axis_t                         axis_i,
     output logic                              tready_o,
-    input  logic                              ctx_open_i       [CFG.num_contexts],
-    input  logic              [          7:0] ctx_generation_i [CFG.num_contexts],
-    input  logic              [  CreditW-1:0] ctx_credit_i     [CFG.num_contexts],
-    input  logic              [ ChannelW-1:0] ctx_channel_i    [CFG.num_contexts],
+    input  logic                              ctx_open_i            [CFG.num_contexts],
+    input  logic                              ctx_outstanding_i     [CFG.num_contexts],
+    input  logic              [          7:0] ctx_generation_i      [CFG.num_contexts],
+    input  logic              [ ChannelW-1:0] ctx_channel_i         [CFG.num_contexts],
+    input  logic                              credit_write_i,
+    input  logic              [ ContextW-1:0] credit_write_context_i,
+    input  logic              [  CreditW-1:0] credit_write_data_i,
+    output logic                              credit_write_ready_o,
     output logic                              frame_valid_o,
     output hfh_payload_beat_t                 frame_o,
     output logic                              accept_o,
     output logic              [ ContextW-1:0] accept_context_o,
-    output logic              [    LengthW:0] accept_bytes_o,
+    output logic                              accept_forward_o,
+    output logic                              accept_end_o,
     output logic                              accept_snapshot_o,
     output logic              [PositionW-1:0] accept_sequence_o,
     output logic                              holding_o,
@@ -68,7 +73,7 @@ module hfh_recov_rx
   assign tready_o = rst_ni;
 
   logic unused;
-  assign unused = beat_q.tvalid;
+  assign unused = ^{beat_q.tvalid, credit_write_context_i};
 
   // header fields
   logic [          7:0] magic;
@@ -89,6 +94,48 @@ module hfh_recov_rx
   assign kept              = 5'($countones(beat_q.tkeep));
   assign complete_beat     = beat_q.tkeep == '1;
 
+  // Credit left of each context. The read is issued with the beat that enters the input
+  // register, so the header check finds the data there. A write in the cycle of that read is
+  // not seen by it and is taken from the write register instead.
+  logic [ContextIndexW-1:0] read_index;
+  logic [      CreditW-1:0] credit_read;
+  logic                     credit_write;
+  logic [ContextIndexW-1:0] credit_write_index;
+  logic [      CreditW-1:0] credit_write_data;
+  logic                     written_q;
+  logic [ContextIndexW-1:0] written_index_q;
+  logic [      CreditW-1:0] written_data_q;
+  logic [      CreditW-1:0] credit_left;
+
+  assign read_index = axis_i.tdata[ContextIndexW+7:8];
+
+  hfh_ram_1r1w #(
+      .DEPTH(NumContexts),
+      .WIDTH(CreditW)
+  ) u_credit (
+      .clk_i       (clk_i),
+      .write_i     (credit_write),
+      .write_addr_i(credit_write_index),
+      .write_data_i(credit_write_data),
+      .read_i      (axis_i.tvalid),
+      .read_addr_i (read_index),
+      .read_data_o (credit_read)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q       <= 1'b0;
+      written_index_q <= '0;
+      written_data_q  <= '0;
+    end else begin
+      written_q <= credit_write;
+      if (credit_write) begin
+        written_index_q <= credit_write_index;
+        written_data_q  <= credit_write_data;
+      end
+    end
+  end
+
   // checks in the order of the counter table
   logic                     is_header;
   logic                     context_in_range;
@@ -104,7 +151,9 @@ module hfh_recov_rx
   assign context_in_range = 32'(beat_q.tdata[15:8]) < NumContexts;
   assign index = header_context[ContextIndexW-1:0];
   assign charge = (LengthW + 1)'(ResponseHeaderBytes) + (LengthW + 1)'(header_length);
+  assign credit_left = written_q && written_index_q == index ? written_data_q : credit_read;
 
+  // a request that has ended has no credit left, whatever the RAM holds
   always_comb begin
     fail_format = 1'b0;
     fail_context = 1'b0;
@@ -116,7 +165,7 @@ module hfh_recov_rx
       fail_context = 1'b1;
     end else if (header_generation != ctx_generation_i[index]) begin
       fail_generation = 1'b1;
-    end else if ({1'b0, charge} > (LengthW + 2)'(ctx_credit_i[index])) begin
+    end else if (!ctx_outstanding_i[index] || {1'b0, charge} > (LengthW + 2)'(credit_left)) begin
       fail_credit = 1'b1;
     end
   end
@@ -193,10 +242,18 @@ module hfh_recov_rx
     frame_o.meta  = meta_q;
   end
 
-  // acceptance, for the credit and snapshot state of the context
+  // the credit write of an accepted frame goes first, and a new request's credit waits for it
+  assign credit_write = pass || credit_write_i;
+  assign credit_write_index = pass ? index : credit_write_context_i[ContextIndexW-1:0];
+  assign credit_write_data = pass ? CreditW'((LengthW + 2)'(credit_left) - {1'b0, charge})
+      : credit_write_data_i;
+  assign credit_write_ready_o = !pass;
+
+  // acceptance, for the packet count and snapshot state of the context
   assign accept_o = pass;
   assign accept_context_o = header_context;
-  assign accept_bytes_o = charge;
+  assign accept_forward_o = pass && header_length != '0 && !beat_q.tlast;
+  assign accept_end_o = pass && header_length == '0 && header_flags[FlagLast];
   assign accept_snapshot_o = header_flags[FlagSnapBegin];
   assign accept_sequence_o = header_sequence;
 
@@ -215,6 +272,10 @@ module hfh_recov_rx
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {pass, fail_format, fail_context, fail_generation, fail_credit}
   ));
+
+  credit_within_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass |-> (LengthW + 2)'(credit_left) >= {1'b0, charge});
 
   outcome_only_on_header_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -36,8 +36,8 @@ package hfh_tb_recov_pkg;
   localparam int FlagSnapBegin = 2;
   localparam int FlagSnapEnd = 4;
 
-  // credit of a request, 24 bytes per free unit of the lane's response buffer
-  localparam int CreditFloor = 2112;
+  // bounds of a request's credit (interface specification, Request ring)
+  localparam int CreditFloor = 576;
   localparam int SnapshotCreditFloor = 2064;
   localparam int CreditCeiling = 5376;
 

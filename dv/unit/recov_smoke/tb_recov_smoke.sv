@@ -11,9 +11,22 @@ module tb_recov_smoke;
   localparam int unsigned SnapChannel = 6;
   localparam int unsigned SnapLane = 0;
   localparam int unsigned Timeout = 5;
+  localparam int unsigned TickPeriod = 256;
 
-  // with an empty lane buffer a request gets 24 bytes for each of 256 - 32 units
-  localparam int unsigned FullCredit = 24 * (256 - 32);
+  // Credit of a request whose lane buffer is empty, from the rule of the interface
+  // specification (Request ring): 5 units a position and 4 for the frame, within 24 and 224 units
+  // of 24 bytes. A retry of an unchanged range and a snapshot ask for the whole chunk of 224, and
+  // a snapshot keeps two units.
+  localparam int unsigned ChunkCredit = 24 * 224;
+  localparam int unsigned SnapshotCredit = 24 * (224 - 2);
+
+  function automatic int unsigned range_credit(longint unsigned first, longint unsigned last);
+    longint unsigned units;
+    units = 5 * (last - first + 1) + 4;
+    if (units < 24) units = 24;
+    if (units > 224) units = 224;
+    return 24 * int'(units);
+  endfunction
 
   // clock, cycle count and watchdog
   logic        clk = 1'b0;
@@ -58,6 +71,7 @@ module tb_recov_smoke;
   hfh_flit_t                        request_flit;
   logic                             request_ready = 1'b1;
   logic                             hold_requests = 1'b0;
+  logic                             hold_lanes = 1'b0;
   logic                             space_ok = 1'b1;
   hfh_profile_t                     profiles             [CFG.num_profiles];
   logic              [ProfileW-1:0] channel_profiles     [CFG.num_channels];
@@ -183,7 +197,7 @@ module tb_recov_smoke;
       @(negedge clk);
       for (int l = 0; l < Lanes; l++) begin
         cmd_ready[l] = $urandom_range(0, 2) != 0;
-        lane_desc_ready[l] = $urandom_range(0, 2) != 0;
+        lane_desc_ready[l] = $urandom_range(0, 2) != 0 && !hold_lanes;
         lane_beat_ready[l] = $urandom_range(0, 2) != 0;
       end
       request_ready = $urandom_range(0, 2) != 0 && !hold_requests;
@@ -286,13 +300,14 @@ module tb_recov_smoke;
     post(lane, ev);
   endtask
 
+  // TICK_PERIOD is at least 256 cycles
   task automatic ticks(int unsigned count);
     repeat (count) begin
       @(negedge clk);
       tick = 1'b1;
       @(negedge clk);
       tick = 1'b0;
-      repeat (4) @(negedge clk);
+      repeat (TickPeriod - 2) @(negedge clk);
     end
   endtask
 
@@ -500,6 +515,7 @@ module tb_recov_smoke;
     byte unsigned     packet     [$];
     hfh_recov_event_t ev;
     longint unsigned  begin_time;
+    int unsigned      timeouts_before;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -522,7 +538,7 @@ module tb_recov_smoke;
     if (query.request_context != '0 || query.slot != 2'd1) fail("first query context or slot");
     answer(ChannelLane, query, 1'b1, 1'b1, 100, 104);
     wait_request(flit);
-    check_request(flit, Channel, 0, 1, 0, 100, 104, FullCredit);
+    check_request(flit, Channel, 0, 1, 0, 100, 104, range_credit(100, 104));
     mold_packet(Channel, 100, 5, packet);
     send_frame(8'hA1, 0, 1, 8'h01, 0, packet);
     settle();
@@ -541,12 +557,12 @@ module tb_recov_smoke;
     if (counted("context") != 1) fail("free context not counted as RESPONSE_CONTEXT");
     if (descs[ChannelLane].size() != 0) fail("a dropped frame reached the lane");
 
-    // timeout, retry and give up
+    // timeout, a retry with the whole chunk, and a lost gap whose context is freed at once
     post(ChannelLane, make_event(RECOV_PENDING, Channel, 2));
     wait_cmd(ChannelLane, RECOV_QUERY, query);
     answer(ChannelLane, query, 1'b1, 1'b1, 200, 201);
     wait_request(flit);
-    check_request(flit, Channel, 0, 2, 0, 200, 201, FullCredit);
+    check_request(flit, Channel, 0, 2, 0, 200, 201, range_credit(200, 201));
     send_frame(8'hA1, 0, 1, 8'h00, 0, packet);
     settle();
     if (counted("generation") != 1) fail("old generation not counted as RESPONSE_GENERATION");
@@ -556,31 +572,35 @@ module tb_recov_smoke;
     wait_cmd(ChannelLane, RECOV_QUERY, query);
     answer(ChannelLane, query, 1'b1, 1'b1, 200, 201);
     wait_request(flit);
-    check_request(flit, Channel, 0, 3, 0, 200, 201, FullCredit);
+    check_request(flit, Channel, 0, 3, 0, 200, 201, ChunkCredit);
     ticks(Timeout);
     wait_cmd(ChannelLane, RECOV_QUERY, query);
     answer(ChannelLane, query, 1'b1, 1'b1, 200, 201);
     wait_cmd(ChannelLane, RECOV_LOST, lost);
     if (lost.first != 200 || lost.last != 201 || lost.slot != 2'd2) fail("lost range");
     if (requests.size() != 0) fail("a request after the retries ran out");
-    ev = make_event(RECOV_CLOSED, Channel, 2);
-    post(ChannelLane, ev);
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    if (query.slot != 2'd2) fail("no query after RECOV_LOST");
+    answer(ChannelLane, query, 1'b1, 1'b1, 200, 201);
     settle();
-    $display("timeout and retry: passed");
+    if (cmd_seen[ChannelLane].size() != 0) fail("a command after the lost range was confirmed");
+    $display("timeout, retry and lost: passed");
 
-    // a grown gap is requested as it stands, and a filled one restores the retries
+    // The lost gap still holds slot 2, and its context serves the next gap. A grown gap is
+    // requested as it stands, and a filled one restores the retries.
     post(ChannelLane, make_event(RECOV_PENDING, Channel, 0));
     wait_cmd(ChannelLane, RECOV_QUERY, query);
+    if (query.request_context != '0) fail("the context of the lost gap was not freed");
     answer(ChannelLane, query, 1'b1, 1'b1, 300, 309);
     wait_request(flit);
-    check_request(flit, Channel, 0, 4, 0, 300, 309, FullCredit);
+    check_request(flit, Channel, 0, 4, 0, 300, 309, range_credit(300, 309));
     mold_packet(Channel, 300, 3, packet);
     packet[0] = packet[0] ^ 8'hff;
     send_frame(8'hA1, 0, 4, 8'h00, 0, packet);
     settle();
     if (counted("session") != 1) fail("foreign session not counted as RESPONSE_SESSION");
     if (descs[ChannelLane].size() != 0) fail("a frame of another session reached the lane");
-    mold_packet(Channel, 300, 230, packet);
+    mold_packet(Channel, 300, 60, packet);
     send_frame(8'hA1, 0, 4, 8'h00, 0, packet);
     settle();
     if (counted("credit") != 1) fail("frame beyond the credit not counted as RESPONSE_CREDIT");
@@ -591,7 +611,7 @@ module tb_recov_smoke;
     wait_cmd(ChannelLane, RECOV_QUERY, query);
     answer(ChannelLane, query, 1'b1, 1'b1, 303, 312);
     wait_request(flit);
-    check_request(flit, Channel, 0, 5, 0, 303, 312, FullCredit);
+    check_request(flit, Channel, 0, 5, 0, 303, 312, range_credit(303, 312));
     post(ChannelLane, make_event(RECOV_CANCEL, Channel, 0));
     settle();
     mold_packet(Channel, 303, 2, packet);
@@ -606,7 +626,7 @@ module tb_recov_smoke;
     wait_cmd(ChannelLane, RECOV_QUERY, query);
     answer(ChannelLane, query, 1'b1, 1'b1, 400, 403);
     wait_request(flit);
-    check_request(flit, Channel, 0, 6, 0, 400, 403, FullCredit);
+    check_request(flit, Channel, 0, 6, 0, 400, 403, range_credit(400, 403));
     mold_packet(Channel, 400, 4, packet);
     send_frame(8'hA1, 0, 6, 8'h01, 0, packet, 30);
     settle();
@@ -627,78 +647,137 @@ module tb_recov_smoke;
     answer(ChannelLane, query, 1'b0, 1'b0, 0, 0);
     settle();
 
-    // the request ring disabled answers a pending gap with RECOV_LOST at once
+    // The request ring disabled answers a pending gap with RECOV_LOST at once. A range that
+    // changed before the confirming query is reported lost again.
     ring_enable = 1'b0;
     post(ChannelLane, make_event(RECOV_PENDING, Channel, 1));
     wait_cmd(ChannelLane, RECOV_QUERY, query);
     answer(ChannelLane, query, 1'b1, 1'b1, 500, 502);
     wait_cmd(ChannelLane, RECOV_LOST, lost);
     if (lost.first != 500 || lost.last != 502) fail("lost range with the ring disabled");
-    post(ChannelLane, make_event(RECOV_CLOSED, Channel, 1));
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 501, 502);
+    wait_cmd(ChannelLane, RECOV_LOST, lost);
+    if (lost.first != 501 || lost.last != 502) fail("lost range after a change");
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 501, 502);
+    settle();
+    if (cmd_seen[ChannelLane].size() != 0) fail("a command after the lost range was confirmed");
     ring_enable = 1'b1;
     settle();
     if (requests.size() != 0) fail("a request while the ring was disabled");
     $display("error and disabled ring: passed");
+
+    // An empty frame flagged LAST ends its request once the lane has taken the frames before
+    // it, and a lone one ends it at once.
+    timeouts_before = counted("timeout");
+    post(ChannelLane, make_event(RECOV_PENDING, Channel, 0));
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 450, 455);
+    wait_request(flit);
+    check_request(flit, Channel, 0, 7, 0, 450, 455, range_credit(450, 455));
+    hold_lanes = 1'b1;
+    mold_packet(Channel, 450, 3, packet);
+    send_frame(8'hA1, 0, 7, 8'h00, 0, packet);
+    begin_time = header_time;
+    packet.delete();
+    send_frame(8'hA1, 0, 7, 8'h01, 0, packet);
+    settle();
+    if (cmd_seen[ChannelLane].size() != 0) fail("the request ended before the lane took its frame");
+    hold_lanes = 1'b0;
+    settle();
+    expect_packet(ChannelLane, Channel, 450, 3, 3, 0, 7, 1'b0, KIND_MESSAGE, begin_time, 1'b0);
+    if (descs[ChannelLane].size() != 0) fail("the empty frame reached the lane");
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 453, 455);
+    wait_request(flit);
+    check_request(flit, Channel, 0, 8, 0, 453, 455, range_credit(453, 455));
+    packet.delete();
+    send_frame(8'hA1, 0, 8, 8'h01, 0, packet);
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    answer(ChannelLane, query, 1'b1, 1'b1, 453, 455);
+    wait_request(flit);
+    check_request(flit, Channel, 0, 9, 0, 453, 455, ChunkCredit);
+    if (counted("timeout") != timeouts_before) fail("an empty LAST frame waited for the timeout");
+    post(ChannelLane, make_event(RECOV_CANCEL, Channel, 0));
+    settle();
+    $display("empty LAST frame: passed");
 
     // retries spent in SNAPSHOT mode fall back to a snapshot of the head gap
     post(SnapLane, make_event(RECOV_PENDING, SnapChannel, 0));
     wait_cmd(SnapLane, RECOV_QUERY, query);
     answer(SnapLane, query, 1'b1, 1'b1, 600, 605);
     wait_request(flit);
-    check_request(flit, SnapChannel, 0, 7, 0, 600, 605, FullCredit);
+    check_request(flit, SnapChannel, 0, 10, 0, 600, 605, range_credit(600, 605));
     ticks(Timeout);
     wait_cmd(SnapLane, RECOV_QUERY, query);
     answer(SnapLane, query, 1'b1, 1'b1, 600, 605);
     wait_request(flit);
-    check_request(flit, SnapChannel, 0, 8, 1, 600, 605, FullCredit - 48);
+    check_request(flit, SnapChannel, 0, 11, 1, 600, 605, SnapshotCredit);
     mold_packet(SnapChannel, 590, 2, packet);
-    send_frame(8'hA1, 0, 8, 8'h02, 620, packet);
+    send_frame(8'hA1, 0, 11, 8'h02, 620, packet);
     begin_time = header_time;
     mold_packet(SnapChannel, 592, 2, packet);
-    send_frame(8'hA1, 0, 8, 8'h05, 620, packet);
+    send_frame(8'hA1, 0, 11, 8'h05, 620, packet);
     settle();
     if (descs[SnapLane].size() != 6)
       fail($sformatf("snapshot gave %0d descriptors", descs[SnapLane].size()));
     if (beats[SnapLane].size() != 4)
       fail($sformatf("snapshot gave %0d beats", beats[SnapLane].size()));
-    expect_marker(SnapLane, KIND_SNAP_BEGIN, SnapChannel, 620, 0, 8, 1'b0);
-    expect_packet(SnapLane, SnapChannel, 590, 2, 2, 0, 8, 1'b0, KIND_SNAP_MESSAGE, begin_time,
+    expect_marker(SnapLane, KIND_SNAP_BEGIN, SnapChannel, 620, 0, 11, 1'b0);
+    expect_packet(SnapLane, SnapChannel, 590, 2, 2, 0, 11, 1'b0, KIND_SNAP_MESSAGE, begin_time,
                   1'b0);
-    expect_packet(SnapLane, SnapChannel, 592, 2, 2, 0, 8, 1'b0, KIND_SNAP_MESSAGE, header_time,
+    expect_packet(SnapLane, SnapChannel, 592, 2, 2, 0, 11, 1'b0, KIND_SNAP_MESSAGE, header_time,
                   1'b1);
-    expect_marker(SnapLane, KIND_SNAP_END, SnapChannel, 620, 0, 8, 1'b1);
+    expect_marker(SnapLane, KIND_SNAP_END, SnapChannel, 620, 0, 11, 1'b1);
     wait_cmd(SnapLane, RECOV_QUERY, query);
     answer(SnapLane, query, 1'b0, 1'b0, 0, 0);
     settle();
     $display("snapshot: passed");
 
-    // a request holds every unit its lane can promise, so a second one on that lane waits
+    // Requests of one lane run side by side while the lane can promise their units. Four
+    // chunks and a short one fill lane 1 (1,024 - 32 units), and a later request waits.
     post(ChannelLane, make_event(RECOV_PENDING, Channel, 0));
     wait_cmd(ChannelLane, RECOV_QUERY, query);
-    answer(ChannelLane, query, 1'b1, 1'b1, 700, 700);
+    answer(ChannelLane, query, 1'b1, 1'b1, 700, 799);
     wait_request(flit);
-    check_request(flit, Channel, 0, 9, 0, 700, 700, FullCredit);
+    check_request(flit, Channel, 0, 12, 0, 700, 799, ChunkCredit);
     post(0, make_event(RECOV_PENDING, 4, 0));
     wait_cmd(0, RECOV_QUERY, query);
     if (query.request_context != 6'd1) fail("second context is not context 1");
     answer(0, query, 1'b1, 1'b1, 800, 801);
     wait_request(flit);
-    check_request(flit, 4, 1, 1, 0, 800, 801, FullCredit);
+    check_request(flit, 4, 1, 1, 0, 800, 801, range_credit(800, 801));
+    for (int k = 1; k < 4; k++) begin
+      post(ChannelLane, make_event(RECOV_PENDING, Channel, k));
+      wait_cmd(ChannelLane, RECOV_QUERY, query);
+      if (query.request_context != 6'(k + 1)) fail($sformatf("context %0d expected", k + 1));
+      answer(ChannelLane, query, 1'b1, 1'b1, 800 + 100 * k, 899 + 100 * k);
+      wait_request(flit);
+      check_request(flit, Channel, k + 1, 1, 0, 800 + 100 * k, 899 + 100 * k, ChunkCredit);
+    end
     post(ChannelLane, make_event(RECOV_PENDING, 5, 0));
     wait_cmd(ChannelLane, RECOV_QUERY, query);
-    if (query.request_context != 6'd2) fail("third context is not context 2");
-    answer(ChannelLane, query, 1'b1, 1'b1, 900, 901);
+    if (query.request_context != 6'd5) fail("sixth context is not context 5");
+    answer(ChannelLane, query, 1'b1, 1'b1, 1200, 1299);
+    wait_request(flit);
+    check_request(flit, 5, 5, 1, 0, 1200, 1299, 24 * (1024 - 32 - 4 * 224));
+    post(ChannelLane, make_event(RECOV_PENDING, 5, 1));
+    wait_cmd(ChannelLane, RECOV_QUERY, query);
+    if (query.request_context != 6'd6) fail("seventh context is not context 6");
+    answer(ChannelLane, query, 1'b1, 1'b1, 1300, 1301);
     settle();
-    if (requests.size() != 0) fail("a second request of a lane got credit it did not have");
+    if (requests.size() != 0) fail("a request of a lane got credit it did not have");
     mold_packet(Channel, 700, 1, packet);
-    send_frame(8'hA1, 0, 9, 8'h01, 0, packet);
+    send_frame(8'hA1, 0, 12, 8'h01, 0, packet);
     settle();
-    expect_messages(ChannelLane, Channel, 700, 1, 0, 9, 1'b1, KIND_MESSAGE);
+    expect_messages(ChannelLane, Channel, 700, 1, 0, 12, 1'b1, KIND_MESSAGE);
     wait_cmd(ChannelLane, RECOV_QUERY, query);
     answer(ChannelLane, query, 1'b0, 1'b0, 0, 0);
     wait_request(flit);
-    check_request(flit, 5, 2, 1, 0, 900, 901, FullCredit);
+    check_request(flit, 5, 6, 1, 0, 1300, 1301, range_credit(1300, 1301));
     post(0, make_event(RECOV_CANCEL, 4, 0));
+    post(ChannelLane, make_event(RECOV_CANCEL, Channel, 0));
     post(ChannelLane, make_event(RECOV_CANCEL, 5, 0));
     settle();
     $display("credit per lane: passed");
@@ -716,31 +795,31 @@ module tb_recov_smoke;
     settle();
     hold_requests = 1'b0;
     wait_request(flit);
-    check_request(flit, Channel, 0, 10, 0, 1000, 1001, FullCredit);
+    check_request(flit, Channel, 0, 13, 0, 1000, 1001, range_credit(1000, 1001));
     post(ChannelLane, make_event(RECOV_PENDING, Channel, 2));
     wait_cmd(ChannelLane, RECOV_QUERY, query);
     if (query.request_context != '0) fail("the freed context was not reused");
     answer(ChannelLane, query, 1'b1, 1'b1, 1100, 1101);
     wait_request(flit);
-    check_request(flit, Channel, 0, 11, 0, 1100, 1101, FullCredit);
+    check_request(flit, Channel, 0, 14, 0, 1100, 1101, range_credit(1100, 1101));
     mold_packet(Channel, 1000, 2, packet);
-    send_frame(8'hA1, 0, 10, 8'h01, 0, packet);
+    send_frame(8'hA1, 0, 13, 8'h01, 0, packet);
     settle();
     if (counted("generation") != 2)
       fail("answer to the freed record not counted as RESPONSE_GENERATION");
     if (descs[ChannelLane].size() != 0) fail("an answer to the freed record reached the lane");
     mold_packet(Channel, 1100, 2, packet);
-    send_frame(8'hA1, 0, 11, 8'h01, 0, packet);
+    send_frame(8'hA1, 0, 14, 8'h01, 0, packet);
     settle();
-    expect_messages(ChannelLane, Channel, 1100, 2, 0, 11, 1'b1, KIND_MESSAGE);
+    expect_messages(ChannelLane, Channel, 1100, 2, 0, 14, 1'b1, KIND_MESSAGE);
     wait_cmd(ChannelLane, RECOV_QUERY, query);
     answer(ChannelLane, query, 1'b0, 1'b0, 0, 0);
     settle();
     $display("record after a free: passed");
 
-    if (counted("request") != 13) fail($sformatf("%0d requests counted", counted("request")));
+    if (counted("request") != 20) fail($sformatf("%0d requests counted", counted("request")));
     if (counted("timeout") != 3) fail($sformatf("%0d timeouts counted", counted("timeout")));
-    if (counted("response") != 7) fail($sformatf("%0d responses counted", counted("response")));
+    if (counted("response") != 8) fail($sformatf("%0d responses counted", counted("response")));
     $display("TEST PASSED");
     $finish;
   end
