@@ -390,8 +390,11 @@ expected next. That message is delivered, or appended to the drain list while th
 and the index moves on. Only the last message of the packet acts as a message at E does in message
 sequencing: E moves to the next packet, the index returns to 0, the head gap shrinks or closes and
 the run behind it drains. A message of packet E with a lower index is a duplicate. One with a higher
-index is refused while index 0 of packet E is missing and a gap covers E, and is a duplicate
-otherwise. The head gap keeps covering E while packet E is partly delivered, so a lost head gap is
+index is refused while index 0 of packet E is still expected, whether or not a gap covers E, so
+packet E stays missing and is completed by the other line or recovered whole. Once packet E is
+partly delivered, a message with a higher index is a duplicate, because the packet is then completed
+by index from the expected message on. A message that continues its port's provisional run is the
+exception (`Packet close`_). The head gap keeps covering E while packet E is partly delivered, so a lost head gap is
 reported only when the packet is complete. A gap that opens at E in that time, for a run at E + 1,
 only gives that run a slot and is not counted in GAPS. A packet inside a gap is held from its message
 0 as a provisional run and commits into the gap when it closes, except that a one-message packet is
@@ -399,9 +402,9 @@ held at once. A message inside a gap with an index above 0 is refused. A heartbe
 only while the index is 0.
 
 A heartbeat at s = E is delivered as a HEARTBEAT item when the channel is not draining and the
-heartbeat-delivered flag is clear, and the flag is cleared whenever E moves. A heartbeat above H is
-provisional, and its packet (one descriptor, first and last in packet) closes in the same event,
-which opens [H, s) and sets H to s. Every other heartbeat, and every heartbeat on line R, is dropped
+heartbeat-delivered flag is clear, and the flag is cleared whenever E moves. A heartbeat is never
+provisional, because its packet (one descriptor, first and last in packet) is complete when it
+arrives. A heartbeat above H opens [H, s) and sets H to s in its own event. Every other heartbeat, and every heartbeat on line R, is dropped
 uncounted. A heartbeat that synchronizes a channel emits the SESSION item and is then judged
 again as a follow-up event, which delivers it at E unless an event in between has moved E.
 
@@ -463,11 +466,17 @@ The first packet of an unsynchronized channel is provisional as a whole. Its clo
 its first position, raises the epoch, emits a SESSION item, and then commits the run, which starts
 at E and drains right after the SESSION record.
 
-In packet sequencing a run stays provisional while its packet lies in a gap or at or above H, and a
-later message of the packet that finds it below E, or at E with another index than the one expected,
-is judged as usual while the run still closes with the packet. The run is one piece at its packet
-p. When p = E, a first close event frees the messages below the expected index as duplicates, and
-the rest drain if they reach the end of the packet. A close inside a gap commits a run only when it
+In packet sequencing a run stays provisional while its packet lies in a gap or at or above H, and
+also while its packet is E and the message that continues the run lies above the expected index.
+That holds when the other line has delivered part of packet E meanwhile, so the port's copy of the
+rest is kept. A later message of the packet that finds it below E, or at E below the expected index,
+is judged as usual while the run still closes with the packet, and one at E with the expected index
+is delivered and discards the run. The run is one piece at its packet p. When p = E, one close
+event frees the messages below the expected index as duplicates, and the rest drain from the
+expected index in the next. If the run holds the end of the packet, E moves to the next packet. If not, E
+stays and the index moves past the run's last message, so the rest of the packet is taken at E as
+it comes. A run that begins above the expected index is freed, and it is refused while index 0 is
+expected and counted as duplicate otherwise. A close inside a gap commits a run only when it
 starts at message 0 and ends the packet, and refuses it otherwise. A quota refusal of a provisional
 message discards the port's run (GAP_DISCARD), counts the refused message and every discarded one in
 REFUSED, and refuses the rest of the packet, so the packet stays missing and is recovered whole.
@@ -639,7 +648,11 @@ requested again. RECOV_LOST marks a gap lost only when its range equals the gap'
 decision about an earlier gap of a reused slot is dropped.
 
 A SNAP_BEGIN descriptor of a synchronized channel that is not draining emits the SNAP_BEGIN item for
-[E, q] and sets the snapshot flag. On a draining channel it goes back to the follow-up queue and is
+[E, q] and sets the snapshot flag. hfh_seq makes the SNAP_BEGIN and SNAP_END items itself with
+first_in_packet and last_in_packet clear, whatever the descriptor carried, as it does for its SESSION
+and GAP items, because the interface specification requires both flags to be 0 on every record kind
+other than MESSAGE, SNAP_MESSAGE and HEARTBEAT. An assertion in the classify stage checks it. On a
+draining channel the SNAP_BEGIN descriptor goes back to the follow-up queue and is
 judged again. The arbiter serves the recovery input only while the follow-up queue is empty and not
 in the three cycles after it picked a SNAP_BEGIN, so no recovery item passes a SNAP_BEGIN that
 waits. While the flag is set, SNAP_MESSAGE descriptors are delivered in arrival order with their own
@@ -954,8 +967,8 @@ of quota_i drive the select and the compares, and quota_valid_i, which hfh_seq d
 cycle, only gates the grant and chooses between the two pool compares and the two supply compares of
 lane 1 (with and without lane 0's cells). Lane 1's grant gates lane 0's idle case, which adds two
 gates behind quota_valid_i of lane 1. The settle scan likewise computes its visit from registered
-state, and a request for the visited channel in the same cycle only cancels the write and its share
-of the change of C.
+state, and a hold for the visited channel in the same cycle only adds its cells to the use that the
+lowering keeps.
 
 A hold of n cells passes the count check when n is at most the channel's cap room and either n is at
 most its reserve room or n + P + A is at most the reserve room plus F. P is the sum of the charges
@@ -985,10 +998,16 @@ higher target as far as C stays within the total (up to max(u, r) plus what is l
 charges of that cycle's grants and of commits of lower lanes, and never less than max(u, r)). The rest of a raise waits for a later commit, because
 the check of hfh_regs can be overtaken by grants between the write and the commit event. A lowered
 reserve or cap is applied only by the settle scan, which visits one channel per cycle in turn and
-sets r to max(target, min(r, u)) and then k to max(cap target, min(k, max(u - r, 0))). The scan skips
-a channel that is asked for in that cycle or that has a pending event, so a lowering never meets a
-hold judged against the higher settings, and it takes effect at a visit once u has fallen to it. A
-granted hold always has a free cell in the pool, because C never exceeds the total, and a free head
+sets r to max(target, min(r, v)) and then k to max(cap target, min(k, max(v - r, 0))). Here v is the
+use after the events applied in that cycle plus the cells of a hold that asks for the channel in the
+same cycle, whether or not it is granted. The lowering is applied in the update slot that already
+carries the channel's grant, commit or free, or in a slot of its own, so the visit is never skipped
+and a busy channel is lowered too. The bound of the interface specification follows, because the
+targets are loaded in the cycle after the commit and the scan visits every channel within
+CFG.num_channels cycles. Counting the hold of the visit cycle keeps that hold within the lowered
+settings, so its charge stays exact. A hold that asks for the channel in the visit cycle passes its
+rooms on to the next cycle (the own path below) clipped to what the lowered settings leave, so a
+channel that asks at every cycle is judged against them from the next cycle on. A granted hold always has a free cell in the pool, because C never exceeds the total, and a free head
 in a bank that the other lane does not write, because of the supply check. A channel is served by
 one lane, so the two lanes never name one channel in a cycle.
 

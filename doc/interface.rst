@@ -427,9 +427,10 @@ delivered twice or out of order within a session.
 
 A heartbeat at position *s* is delivered as a HEARTBEAT record when *s* = E and
 no heartbeat has been delivered since E last moved, and the channel is not
-draining held messages. A heartbeat above H is provisional, and its effect
-opens the gap [H, *s*) and sets H to *s*. Other heartbeats, and heartbeats on
-line R, are dropped without being counted.
+draining held messages. A heartbeat is never provisional, because its packet is
+complete when it arrives. A heartbeat above H opens the gap [H, *s*) and sets H
+to *s* when it is judged. Other heartbeats, and heartbeats on line R, are
+dropped without being counted.
 
 A message whose session id is the previous session id is stale, dropped and
 counted in STALE. A message whose session id is neither the current nor the
@@ -588,6 +589,16 @@ is judged per packet, gaps and GAP records name packet numbers, and a packet
 that was cut short on the winning line is completed by index from the other line
 or by recovery. A quota refusal inside a packet discards the messages of that
 packet held so far, so the packet number stays missing and is recovered whole.
+
+Within packet E the messages are delivered in index order. A message of packet
+E whose index lies above the next expected index is refused and counted in
+REFUSED while no message of packet E has been delivered, so the packet stays
+missing and is completed by the other line or recovered whole. Once part of
+packet E has been delivered, such a message is a duplicate, because the packet
+is then completed by index from the next expected message. The exception is a
+message that continues a provisional packet of its line. That packet stays
+provisional when the other line delivers part of it meanwhile, and its close
+delivers its messages from the next expected index.
 Every record of the channel that sequencing releases carries the
 packet-sequencing flag, and message records carry their index.
 
@@ -602,8 +613,16 @@ Above it, a hold of *k* cells by a channel with use *u* is granted only while
 *u* + *k* is at most ``reserve_cells`` + ``cap_cells`` and the committed count
 plus the growth of the channel's share, *u* + *k* - max(*u*, ``reserve_cells``),
 is at most the total. A freed cell counts for later holds from the
-second cycle after its free, and committed settings apply to holds from the
-second cycle after their commit event.
+second cycle after its free, and a raised ``reserve_cells`` or ``cap_cells``
+applies to holds from the second cycle after its commit event.
+
+A lowered setting applies to holds at most ``CFG.num_channels`` + 1 cycles after
+its commit event (65 cycles in the full configuration), also for a channel that
+asks for cells in every cycle. The reservation then falls to the larger of
+``reserve_cells`` and the channel's use, and the cap to the larger of
+``cap_cells`` and the use above the reservation, where the use counts a hold
+asked in that cycle. Both keep following the use down at least once every
+``CFG.num_channels`` cycles until they reach the committed values.
 
 The cells are spread over banks, and the two lanes must write distinct banks in
 a cycle. A hold is therefore also refused, within its reservation too, when the

@@ -119,13 +119,13 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the recov_ tests a
    * - frame
      - every profile field width and byte order, count and no count, message and packet sequencing, heartbeats, session ids, FRAME_SPLIT, FRAME_COUNT and OVERRUN, the aborted descriptor after one or more messages and none before any, rollback of cut messages, stamps, back-to-back frames under the FIFO assertions, frame 4 with line R
    * - seq_judge
-     - one lane against the sequencing model (dv/ref/hfh_ref_seq.c) and a test-only model of hfh_gap, hfh_buf and hfh_recov (dv/unit/seq_common), comparing every lane item, its bytes and the counter increments per channel: first-packet synchronization, cut-through, duplicates of both lines, fills at the bottom, top and middle of gaps and of a whole gap, the fifth-gap refusal, heartbeats at E and above H with the gap lost at window expiry, provisional abort, the 512-message table limit, a long message ahead of a short one on A (design review D4), A and B aligned at one message per cycle and B two cycles behind (D10, and the forwarding counterexample), then three rounds of random A/B feeds with skew, loss, different packet boundaries per line, heartbeats, A_ONLY and B_ONLY, a 4-byte sequence that wraps and packet sequencing, with beat backpressure, drain pauses and command stalls. Not covered yet: line R items, quota refusals and a reset in mid-traffic
+     - one lane against the sequencing model (dv/ref/hfh_ref_seq.c) and a test-only model of hfh_gap, hfh_buf and hfh_recov (dv/unit/seq_common), comparing every lane item, its bytes and the counter increments per channel: first-packet synchronization, cut-through, duplicates of both lines, fills at the bottom, top and middle of gaps and of a whole gap, the fifth-gap refusal, heartbeats at E and above H with the gap lost at window expiry, provisional abort, the 512-message table limit, a long message ahead of a short one on A (design review D4), A and B aligned at one message per cycle and B two cycles behind (D10, and the forwarding counterexample), then three rounds of random A/B feeds with skew, loss, different packet boundaries per line, heartbeats, A_ONLY and B_ONLY, a 4-byte sequence that wraps and packet sequencing, with beat backpressure, drain pauses and command stalls. Two directed packet-sequencing cases are checked against records and counters that the test writes from the rules of the specification instead of the model: a quota refusal of message 0 of packet E while the channel drains, whose later messages are refused, and a provisional packet that the other line delivers in part, whose close drains the rest. Not covered yet: line R items and a reset in mid-traffic
    * - seq_session
      - session change with a lagging line in AB mode (design review F2, D6 and the seq_session_lagging_line counterexample), the hold ended by the other line, the session timer and line down, a gap opened while the other line is down, stale ids during the hold, a gap in the new session filled after the change, a change with a request outstanding (RECOV_PENDING, then the GAP item and RECOV_CANCEL), a change while a long run drains, A_ONLY, and a frame with a corrupted session id aborted before it can start or change a session (seq_corrupted_session_frame). The straddle case is run at the top level by seq_start_across_session_change and top_session_straddle
    * - gap_runs
      - holds with each placement, commits of each piece kind, drains with appends in the cycle the list runs empty, DRAINED positions, the drain pause started, cleared and at its 2,048-cycle limit, timers within 160 cycles of their tick, discards
    * - buf
-     - hfh_buf against a model written from the quota rule of the architecture specification (grants from registered values, the previous cycle's charges and the lower lane's request, events applied a cycle later, the bank supply check with its idle case, the settle scan one channel per cycle), comparing every grant, the committed count and the use of every channel in every cycle: the pool filled to the total and the last cell asked by both lanes, a reset with 16,362 cells held and the whole pool handed out again, a raise clipped at the total less the committed count and granted within it, a lowered reservation released by the scan, both lanes writing and reading every cycle, lane 1 reading only beside a read of lane 0, from lane 0's bank when it can, and six rounds of random holds, commits, joins, reads and frees near the total, with every link and cell checked against what was written and no cell handed out while it is held. The scan's starting channel is not specified, so the test finds it from the first lowering after each reset
+     - hfh_buf against a model written from the quota rule of the architecture specification (grants from registered values, the previous cycle's charges and the lower lane's request, events applied a cycle later, the bank supply check with its idle case, the settle scan one channel per cycle, busy or not), comparing every grant, the committed count and the use of every channel in every cycle: the pool filled to the total and the last cell asked by both lanes, a reset with 16,362 cells held and the whole pool handed out again, a raise clipped at the total less the committed count and granted within it, a lowered reservation released by the scan, a reserve and cap lowered on a channel that asks for a cell in every cycle and reached within CFG.num_channels + 1 cycles of the commit with the holds above the new cap refused, both lanes writing and reading every cycle, lane 1 reading only beside a read of lane 0, from lane 0's bank when it can, and six rounds of random holds, commits, joins, reads and frees near the total, with every link and cell checked against what was written and no cell handed out while it is held. The scan's starting channel is not specified, so the test finds it from the first lowering after each reset
    * - gap
      - hfh_gap over hfh_buf at its ports against a model of the placement rules: a GAP_COMMIT with PLACE_DRAIN, a PLACE_DRAIN hold and a GAP_DRAIN each opening an empty drain list with their position and epoch (epochs 0, 1, 77 and 255), drained fields, data and DRAINED positions, then channel flushes (GAP_DISCARD with all) while the drain lists, runs and provisional runs of three other channels of the lane are long and their holds, PLACE_FREE commits and drains follow the flush at once, checking that nothing of the flushed channel drains beyond the four flits of the output queue and that every channel's use in hfh_buf returns to what the model holds
    * - recov_contexts

@@ -68,6 +68,24 @@ module hfh_buf_quota #(
     return (a < b) ? a : b;
   endfunction
 
+  // A lowered setting follows the use down, counting the cells of a hold asked in this cycle, so
+  // that a hold answered against the old setting still fits under the new one.
+  function automatic account_t lowered(input account_t account, input logic [CountW-1:0] asked);
+    account_t              next;
+    logic     [CountW-1:0] floor;
+    logic     [CountW-1:0] above;
+    next  = account;
+    floor = account.used + asked;
+    if (account.reserve > account.reserve_target) begin
+      next.reserve = larger(account.reserve_target, smaller(account.reserve, floor));
+    end
+    above = (floor > next.reserve) ? floor - next.reserve : '0;
+    if (account.cap > account.cap_target) begin
+      next.cap = larger(account.cap_target, smaller(account.cap, above));
+    end
+    return next;
+  endfunction
+
   // the targets do not enter the view
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic view_t view_of(input account_t account);
@@ -174,6 +192,25 @@ module hfh_buf_quota #(
         (supply_ok[0] || (lane_idle[NumLanes-1] && !grant[NumLanes-1]));
   end
 
+  // room left by a hold of the channel that the settle scan lowers in this cycle
+  logic     [CountW-1:0] settled_reserve_room[NumLanes];
+  logic     [ RoomW-1:0] settled_cap_room    [NumLanes];
+  // the targets of the lowered account are not read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  account_t              settle_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      logic [CountW-1:0] taken;
+      logic [ RoomW-1:0] limit;
+      taken = settle_next.used + cells[l];
+      limit = RoomW'(settle_next.reserve) + RoomW'(settle_next.cap);
+      settled_reserve_room[l] = (settle_next.reserve > taken) ? settle_next.reserve - taken : '0;
+      settled_cap_room[l] = (limit > RoomW'(taken)) ? limit - RoomW'(taken) : '0;
+    end
+  end
+
   // what the next cycle needs to know about this one
   always_comb begin
     charges_d = '0;
@@ -187,6 +224,12 @@ module hfh_buf_quota #(
       pending_d[l].charge = grant[l] ? hold_charge[l] : (commit[l] ? commit_charge[l] : '0);
       pending_d[l].reserve_room = within_reserve[l] ? reserve_room[l] - cells[l] : '0;
       pending_d[l].cap_room = cap_room[l] - RoomW'(cells[l]);
+      if (channel[l] == settle_q) begin
+        pending_d[l].reserve_room = smaller(pending_d[l].reserve_room, settled_reserve_room[l]);
+        if (settled_cap_room[l] < pending_d[l].cap_room) begin
+          pending_d[l].cap_room = settled_cap_room[l];
+        end
+      end
       pending_d[l].reserve_target = channel_cfg_i[channel[l]].reserve_cells;
       pending_d[l].cap_target = channel_cfg_i[channel[l]].cap_cells;
       pending_d[l].free = free_valid_i[l];
@@ -250,8 +293,7 @@ module hfh_buf_quota #(
   account_t                    slot_next     [NumSlots];
   view_t                       slot_view     [NumSlots];
   logic     [        SumW-1:0] slot_delta    [NumSlots];
-  logic                        settle_block;
-  logic                        settle_asked;
+  logic     [      CountW-1:0] settle_asked;
   logic                        use_underflow;
 
   // frees join the request slot of their channel, and a second free of one channel joins the first
@@ -295,22 +337,6 @@ module hfh_buf_quota #(
       end
     end
 
-    // A lowered reserve or cap is applied only by the settle scan, and only to a channel with no
-    // request in this cycle and no pending event. A hold answered now is then applied to the
-    // settings it was judged against. The request arrives late in the cycle, so it only cancels
-    // the settle write and its share of the delta at the end.
-    settle_block = 1'b0;
-    settle_asked = 1'b0;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      if (quota_valid_i[l] && channel[l] == settle_q) begin
-        settle_asked = 1'b1;
-      end
-      if (((pending_q[l].grant || pending_q[l].commit) && pending_q[l].channel == settle_q) ||
-          (pending_q[l].free && pending_q[l].free_channel == settle_q)) begin
-        settle_block = 1'b1;
-      end
-    end
-    slot_valid[SettleSlot] = !settle_block;
     slot_channel[SettleSlot] = settle_q;
 
     // requests
@@ -351,22 +377,24 @@ module hfh_buf_quota #(
       slot_next[NumLanes+f] = next;
     end
 
-    // settle scan
-    begin
-      account_t now;
-      account_t next;
-      logic [CountW-1:0] above;
-      now  = account_q[settle_q];
-      next = now;
-      if (now.reserve > now.reserve_target) begin
-        next.reserve = larger(now.reserve_target, smaller(now.reserve, now.used));
+    // The settle scan lowers the channel it visits in the slot that already updates that
+    // channel, or in a slot of its own, so a channel that asks at every visit is still lowered.
+    settle_asked = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (hold[l] && channel[l] == settle_q) begin
+        settle_asked = cells[l];
       end
-      above = (now.used > next.reserve) ? now.used - next.reserve : '0;
-      if (now.cap > now.cap_target) begin
-        next.cap = larger(now.cap_target, smaller(now.cap, above));
-      end
-      slot_next[SettleSlot] = next;
     end
+    slot_valid[SettleSlot] = 1'b1;
+    slot_next[SettleSlot]  = lowered(account_q[settle_q], settle_asked);
+    for (int unsigned s = 0; s < SettleSlot; s++) begin
+      if (slot_valid[s] && slot_channel[s] == settle_q) begin
+        slot_next[s] = lowered(slot_next[s], settle_asked);
+        slot_valid[SettleSlot] = 1'b0;
+        slot_next[SettleSlot] = slot_next[s];
+      end
+    end
+    settle_next   = slot_next[SettleSlot];
 
     use_underflow = 1'b0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -405,7 +433,7 @@ module hfh_buf_quota #(
       for (int unsigned s = 0; s < SettleSlot; s++) begin
         delta = delta + slot_delta[s];
       end
-      delta_q     <= settle_asked ? delta : delta + slot_delta[SettleSlot];
+      delta_q     <= delta + slot_delta[SettleSlot];
       committed_q <= committed_now;
       free_q      <= free_now;
       settle_q    <= (32'(settle_q) == NumChannels - 1) ? '0 : settle_q + 1'b1;
@@ -422,8 +450,7 @@ module hfh_buf_quota #(
       next  = slot_next[0];
       view  = slot_view[0];
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (slot_valid[s] && slot_channel[s] == ChannelAddrW'(c) &&
-            !(s == SettleSlot && settle_asked)) begin
+        if (slot_valid[s] && slot_channel[s] == ChannelAddrW'(c)) begin
           write = 1'b1;
           next  = slot_next[s];
           view  = slot_view[s];

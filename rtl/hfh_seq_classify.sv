@@ -189,11 +189,13 @@ module hfh_seq_classify
   // A message that skips a position of the run (its predecessor was dropped as a duplicate) is
   // judged as usual unless it would be provisional, and the run still closes with the packet.
   assign run_active = is_port && (run_i.open || run_i.refusing) && run_i.channel == event_i.channel;
-  // In packet sequencing a run stays provisional while its packet lies in a gap or at or above H.
+  // In packet sequencing a run stays provisional while its packet lies in a gap, at or above H,
+  // or at E with the expected index still ahead of the message, also once packet E is part
+  // delivered. Its close then drains it from the expected index.
   assign run_break = run_active && run_i.open && !run_i.refusing && !run_cut && st.synced
       && message.kind == KIND_MESSAGE && message.session == st.session && message.line != LINE_R
       && (packet_mode_i ? region == REGION_DUP
-        || (region == REGION_AT_E && !(st.index == '0 && off_high == '0))
+        || (region == REGION_AT_E && (message.index < st.index || !run_next))
         : message.position != ((run_i.first + PositionW'(run_i.count)) & mask_i)
         && region != REGION_ABOVE);
   assign run_continues = run_active && !run_cut && !run_break;
@@ -235,7 +237,7 @@ module hfh_seq_classify
       REGION_AT_E: begin
         if (message.index == st.index) begin
           packet_action = PACKET_AT_E;
-        end else if (message.index > st.index && st.index == '0 && off_high != '0) begin
+        end else if (message.index > st.index && st.index == '0) begin
           packet_action = PACKET_REFUSE;
         end
       end
@@ -402,6 +404,7 @@ module hfh_seq_classify
     logic        [   IndexW-1:0] refused_count;
     logic                        close_free;
     logic                        close_refuse;
+    logic                        close_part;
     logic                        placed_drain;
     chan_state_t                 held;
 
@@ -472,6 +475,7 @@ module hfh_seq_classify
     refused_count        = '0;
     close_free           = 1'b0;
     close_refuse         = 1'b0;
+    close_part           = 1'b0;
     placed_drain         = 1'b0;
     held                 = st;
 
@@ -837,9 +841,11 @@ module hfh_seq_classify
                     taken        = close_below;
                     close_free   = 1'b1;
                     close_refuse = 1'b0;
-                  end else if (close_index != cs.index || !run_i.ends) begin
+                  end else if (close_index != cs.index) begin
                     close_free   = 1'b1;
-                    close_refuse = cs.index == '0 && off_high != '0;
+                    close_refuse = cs.index == '0;
+                  end else if (!run_i.ends) begin
+                    close_part = 1'b1;
                   end
                 end
                 REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT: begin
@@ -863,6 +869,14 @@ module hfh_seq_classify
               dup_count_o        = taken;
               command_o[0].place = PLACE_FREE;
               stat_o.refused     = close_refuse ? IndexW'(taken) : '0;
+            end else if (close_part) begin
+              // the run ends inside packet E, so E stays and the index moves past the run
+              ns                 = cs;
+              ns.index           = close_index + IndexW'(taken);
+              ns.heartbeat_done  = 1'b0;
+              ns.draining        = 1'b1;
+              command_o[0].place = PLACE_DRAIN;
+              placed_drain       = 1'b1;
             end else begin
               ns                     = piece_state;
               command_o[0].place     = piece_place;
@@ -1046,6 +1060,13 @@ module hfh_seq_classify
   quota_request_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && event_i.kind == EV_MESSAGE |-> need_quota_check == hold_wanted);
+
+  // items the lane makes carry no packet flags
+  lane_item_flags_clear_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && job_valid_o
+      && job_o.item.kind inside {KIND_SNAP_BEGIN, KIND_SNAP_END, KIND_SESSION, KIND_GAP}
+      |-> !job_o.item.first_in_packet && !job_o.item.last_in_packet);
 
   close_has_run_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -328,9 +328,9 @@ module tb_buf;
   endfunction
 
   // the previous cycle's events reach the registers at this edge, with the settle scan's visit
-  function automatic void apply_events(input bit hold_asked[NumLanes],
-                                       input bit commit_asked[NumLanes],
-                                       input int asked_channel[NumLanes]);
+  function automatic void apply_events(
+      input bit hold_asked[NumLanes], input bit commit_asked[NumLanes],
+      input int asked_channel[NumLanes], input int asked_cells[NumLanes]);
     int pool = NumCells - committed;
     int grant_charges = 0;
     int commit_charges = 0;
@@ -366,25 +366,22 @@ module tb_buf;
       if (pending_free[l]) use_count[pending_free_channel[l]]--;
     end
 
-    // a lowered setting follows the use down at the scan's visit
+    // At every visit of the scan a lowered setting follows the use down, counting the cells of a
+    // hold asked of the channel in that cycle, whether or not the channel is busy.
     if (scan_phase >= 0) begin
       int c = int'((step_count + longint'(scan_phase)) % NumChannels);
-      bit asked = 0;
+      int floor = use_count[c];
       for (int l = 0; l < NumLanes; l++)
-      if ((hold_asked[l] || commit_asked[l]) && asked_channel[l] == c) asked = 1;
-      if (!asked && !pending_on(c)) begin
-        if (reserve_now[c] > reserve_goal[c]) begin
-          int next = larger(reserve_goal[c], smaller(reserve_now[c], use_count[c]));
-          if (next != reserve_now[c]) lowered_followed++;
-          reserve_now[c] = next;
-        end
-        if (cap_now[c] > cap_goal[c]) begin
-          int next = larger(
-              cap_goal[c], smaller(cap_now[c], larger(use_count[c] - reserve_now[c], 0))
-          );
-          if (next != cap_now[c]) lowered_followed++;
-          cap_now[c] = next;
-        end
+      if (hold_asked[l] && asked_channel[l] == c) floor += asked_cells[l];
+      if (reserve_now[c] > reserve_goal[c]) begin
+        int next = larger(reserve_goal[c], smaller(reserve_now[c], floor));
+        if (next != reserve_now[c]) lowered_followed++;
+        reserve_now[c] = next;
+      end
+      if (cap_now[c] > cap_goal[c]) begin
+        int next = larger(cap_goal[c], smaller(cap_now[c], larger(floor - reserve_now[c], 0)));
+        if (next != cap_now[c]) lowered_followed++;
+        cap_now[c] = next;
       end
     end
 
@@ -726,7 +723,7 @@ module tb_buf;
     end
 
     @(posedge clk);
-    apply_events(hold_asked, commit_asked, asked_channel);
+    apply_events(hold_asked, commit_asked, asked_channel, asked_cells);
 
     // this cycle's events wait one cycle
     for (int l = 0; l < NumLanes; l++) begin
@@ -972,6 +969,46 @@ module tb_buf;
     holds_on = holds_were_on;
   endtask
 
+  // A channel that asks for a cell at every cycle still takes a lowered reserve and cap within
+  // num_channels + 1 cycles of its commit (interface specification, Reorder buffer).
+  task automatic lower_while_busy(input int channel);
+    int lane = channel % NumLanes;
+    int refused = 0;
+    bit holds_were_on = holds_on;
+    bit reads_were_on = reads_on;
+    holds_on = 0;
+    reads_on = 0;
+    channel_cfg[channel].reserve_cells = 200;
+    channel_cfg[channel].cap_cells = 200;
+    force_channel[lane] = channel;
+    force_commit[lane] = 1;
+    step();
+    force_commit[lane] = 0;
+    force_cells[lane]  = 1;
+    repeat (8) step();
+    channel_cfg[channel].reserve_cells = 2;
+    channel_cfg[channel].cap_cells = 4;
+    force_commit[lane] = 1;
+    step();
+    force_commit[lane] = 0;
+    repeat (NumChannels + 1) step();
+    if (reserve_now[channel] >= 200 || cap_now[channel] != 4)
+      fail($sformatf(
+           "channel %0d asking at every cycle has reserve %0d and cap %0d after the bound",
+           channel,
+           reserve_now[channel],
+           cap_now[channel]
+           ));
+    repeat (20) begin
+      step();
+      if (expect_grant[lane] == 0) refused++;
+    end
+    if (refused == 0) fail("holds above the lowered cap were still granted");
+    force_channel[lane] = -1;
+    holds_on = holds_were_on;
+    reads_on = reads_were_on;
+  endtask
+
   task automatic reset_block(input int hold_cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -1014,6 +1051,11 @@ module tb_buf;
     // again, with the last cell on lane 1, so freed cells are handed out anew
     commit_all(0, NumCells);
     fill_pool(1);
+    drain_all();
+
+    // a lowered setting of a channel that asks at every cycle
+    commit_all(0, NumCells);
+    lower_while_busy(7);
     drain_all();
 
     // both lanes writing and reading every cycle

@@ -182,6 +182,21 @@ module hfh_tb_seq_bench
   int channel_profile[Channels];
   bit channel_used[Channels];
 
+  // A channel listed in own_channel is not fed to hfh_ref_seq. Its items and counters are
+  // checked against own_items and own_counters, which the test writes from the rules.
+  typedef struct {
+    int kind;
+    int line;
+    longint position;
+    int index;
+    longint tag;
+    logic [SessionW-1:0] session;
+  } own_item_t;
+
+  bit own_channel[Channels];
+  own_item_t own_items[Channels][$];
+  longint own_counters[Channels][RefCounters];
+
   // controls
   string skip = "";
   int beat_stall_percent = 0;
@@ -326,10 +341,12 @@ module hfh_tb_seq_bench
       int kind;
       d = order[k].desc;
       kind = d.aborted ? RefAbort : d.kind == KIND_HEARTBEAT ? RefHeartbeat : RefMessage;
-      hfh_ref_seq_message(int'(d.channel), order[k].port, int'(d.line), kind, longint'(d.position),
-                          int'(d.index), int'(d.length), int'(d.first_in_packet),
-                          int'(d.last_in_packet), longint'(d.session[63:0]), int'(d.session[79:64]),
-                          longint'(d.timestamp), longint'(order[k].cycle), order[k].tag);
+      if (!own_channel[int'(d.channel)])
+        hfh_ref_seq_message(int'(d.channel), order[k].port, int'(d.line), kind,
+                            longint'(d.position), int'(d.index), int'(d.length),
+                            int'(d.first_in_packet), int'(d.last_in_packet),
+                            longint'(d.session[63:0]), int'(d.session[79:64]),
+                            longint'(d.timestamp), longint'(order[k].cycle), order[k].tag);
       scheduled[order[k].port].push_back(order[k]);
     end
     staged.delete();
@@ -556,6 +573,42 @@ module hfh_tb_seq_bench
          ));
   endfunction
 
+  function automatic void check_own_item(input hfh_item_t it);
+    int ch;
+    int n;
+    own_item_t want;
+    ch = int'(it.channel);
+    n  = checked[ch];
+    if (n >= own_items[ch].size())
+      fail($sformatf(
+           "channel %0d: item %0d beyond the %0d expected: %s",
+           ch,
+           n,
+           own_items[ch].size(),
+           describe_item(
+               it
+           )
+           ));
+    want = own_items[ch][n];
+    if (int'(it.kind) != want.kind || longint'(it.position) != want.position ||
+        (want.kind == RefMessage && (int'(it.line) != want.line || int'(it.index) != want.index)))
+      fail($sformatf(
+           "channel %0d item %0d\n  seen     %s\n  expected kind %0d line %0d position %0d index %0d",
+           ch,
+           n,
+           describe_item(
+               it
+           ),
+           want.kind,
+           want.line,
+           want.position,
+           want.index
+           ));
+    open_tag = want.tag;
+    if (want.kind == RefSession) open_session = want.session;
+    checked[ch] = n + 1;
+  endfunction
+
   function automatic void check_item(input hfh_item_t it);
     int ch;
     int n;
@@ -566,6 +619,10 @@ module hfh_tb_seq_bench
     ch = int'(it.channel);
     if (ch >= Channels || !channel_used[ch]) fail($sformatf("item of idle channel %0d", ch));
     if (it.delivery_drop) fail($sformatf("channel %0d: lane item with delivery drop set", ch));
+    if (own_channel[ch]) begin
+      check_own_item(it);
+      return;
+    end
 
     // heartbeats at one position form a group, of which at most one is released
     forever begin
@@ -970,6 +1027,22 @@ module hfh_tb_seq_bench
     return errors;
   endfunction
 
+  function automatic int check_own_channel(input int ch);
+    int errors;
+    errors = 0;
+    if (checked[ch] != own_items[ch].size())
+      fail($sformatf(
+           "channel %0d: %0d items seen, %0d expected", ch, checked[ch], own_items[ch].size()));
+    for (int k = 0; k < RefTies; k++) begin
+      if (counted[ch][k] != own_counters[ch][k]) begin
+        errors++;
+        $display("TEST ERROR: channel %0d: counter %0d counted %0d, expected %0d", ch, k,
+                 counted[ch][k], own_counters[ch][k]);
+      end
+    end
+    return errors;
+  endfunction
+
   // every expected item seen, counters and state equal
   task automatic check_all();
     int errors;
@@ -977,6 +1050,10 @@ module hfh_tb_seq_bench
     settle();
     for (int ch = 0; ch < Channels; ch++) begin
       if (!channel_used[ch]) continue;
+      if (own_channel[ch]) begin
+        errors += check_own_channel(ch);
+        continue;
+      end
       for (int n = checked[ch]; n < hfh_ref_seq_items(ch); n++) begin
         if (!(hfh_ref_seq_item_kind(ch, n) == RefHeartbeat && hfh_ref_seq_item_optional(ch, n)))
           fail($sformatf("channel %0d: item %0d never released: %s", ch, n, describe(ch, n)));

@@ -72,6 +72,8 @@ module hfh_tb_seq_neighbour
   // controls, set by the testbench
   int command_stall_percent = 0;
   int drain_pause_percent = 0;
+  // holds every drain while set, so a channel stays draining as long as a test needs
+  bit drain_hold = 1'b0;
   int event_delay_max = 40;
 
   // observations for the testbench
@@ -612,7 +614,7 @@ module hfh_tb_seq_neighbour
           drain_pause = $urandom_range(1, 30);
       end
 
-      drain_valid_o <= drain_current != null && drain_pause == 0;
+      drain_valid_o <= drain_current != null && drain_pause == 0 && !drain_hold;
       if (drain_current != null) begin
         hfh_flit_t flit;
         flit = '0;

@@ -159,6 +159,81 @@ module tb_seq_judge;
     bench.force_spacing = 0;
   endtask
 
+  function automatic void expect_item(input int ch, input int kind, input int line,
+                                      input longint position, input int index = 0,
+                                      input longint tag = 0);
+    bench.own_items[ch].push_back('{kind, line, position, index, tag, SessionOne});
+  endfunction
+
+  // Packet sequencing, a quota refusal of message 0 of packet E while the channel drains. The
+  // later messages of packet E on that line find index 0 still expected and are refused too,
+  // so the packet stays missing and line B delivers it whole.
+  task automatic case_index_ahead();
+    localparam int Ch = 10;
+    longint tag_a;
+    longint tag_b;
+    if (bench.skipped("index ahead")) return;
+    $display("case index ahead of E");
+    bench.own_channel[Ch] = 1'b1;
+    bench.commit(Ch, 1'b1, 2, RefAb, RefNone, 40, 0, 0, 1);
+    bench.neighbour.drain_hold = 1'b1;
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    void'(send(20, 0, Ch, LineA, 2, 3));
+    fork
+      bench.run_phase();
+      begin
+        repeat (300) @(posedge bench.clk);
+        bench.neighbour.drain_hold = 1'b0;
+      end
+    join
+    bench.begin_phase();
+    tag_b = bench.next_tag;
+    void'(send(0, 1, Ch, LineB, 2, 3));
+    bench.run_phase();
+
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_a);
+    for (int k = 0; k < 3; k++) expect_item(Ch, RefMessage, LineB, 2, k, tag_b + k);
+    bench.own_counters[Ch][RefMessages] = 4;
+    bench.own_counters[Ch][RefRefused]  = 3;
+  endtask
+
+  // Packet sequencing, line A's packet 3 is provisional above H when line B delivers packet 2
+  // and message 0 of packet 3 and then breaks off. A's later messages continue its run, and the
+  // close drops message 0 as a duplicate and drains messages 1 to 3.
+  task automatic case_part_delivered_run();
+    localparam int Ch = 11;
+    longint tag_s;
+    longint tag_a;
+    longint tag_b;
+    if (bench.skipped("part delivered run")) return;
+    $display("case part delivered run");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 40);
+    bench.begin_phase();
+    tag_s = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    bench.run_phase();
+    bench.begin_phase();
+    bench.next_lengths = '{24, 24, 600, 24};
+    tag_a = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 3, 4, 0));
+    tag_b = bench.next_tag;
+    void'(send(10, 1, Ch, LineB, 2, 1));
+    void'(send(20, 1, Ch, LineB, 3, 4, 24, 1));
+    bench.run_phase();
+
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
+    expect_item(Ch, RefMessage, LineB, 2, 0, tag_b);
+    expect_item(Ch, RefMessage, LineB, 3, 0, tag_b + 1);
+    for (int k = 1; k < 4; k++) expect_item(Ch, RefMessage, LineA, 3, k, tag_a + k);
+    bench.own_counters[Ch][RefMessages] = 6;
+    bench.own_counters[Ch][RefDupA] = 1;
+  endtask
+
   // random A/B feeds with skew, loss and different packet boundaries on both lines
   typedef struct {
     int at;
@@ -258,6 +333,8 @@ module tb_seq_judge;
     case_provisional_limit();
     case_long_short();
     case_aligned_burst();
+    case_index_ahead();
+    case_part_delivered_run();
     bench.check_all();
 
     bench.beat_stall_percent = 10;
