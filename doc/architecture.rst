@@ -334,6 +334,13 @@ the two ports are flops written by stage C.
 The quota request is decided apart from the rest of the classification, so quota_o does not depend
 on quota_grant_i in the same cycle, and the classification then takes the grant as given.
 
+Stage C is hfh_seq_classify with five parts. hfh_seq_piece places a message or a piece of a run
+against the gap list, hfh_seq_judge makes the decisions that do not wait for the quota answer and
+drives quota_o, hfh_seq_message and hfh_seq_close give the outcome of a message and of a close
+event, and hfh_seq_control handles the other event kinds. hfh_seq_classify merges the outcome of the
+event's kind and adds the heartbeat, the items that the lane makes, the pending bank and the
+follow-up event.
+
 Channel state
 ~~~~~~~~~~~~~
 

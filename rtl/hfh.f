@@ -44,6 +44,9 @@ rtl/hfh_regs.sv
 rtl/hfh_seq_pkg.sv
 rtl/hfh_seq_piece.sv
 rtl/hfh_seq_control.sv
+rtl/hfh_seq_judge.sv
+rtl/hfh_seq_message.sv
+rtl/hfh_seq_close.sv
 rtl/hfh_seq_classify.sv
 rtl/hfh_seq_arb.sv
 rtl/hfh_seq_route.sv

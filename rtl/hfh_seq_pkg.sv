@@ -205,6 +205,82 @@ package hfh_seq_pkg;
     hfh_pkg::hfh_line_e            line;
   } run_t;
 
+  // judgment of a message by kind of position, in both sequencing modes
+  typedef enum logic [2:0] {
+    PACKET_DUP,
+    PACKET_AT_E,
+    PACKET_REFUSE,
+    PACKET_RUN,
+    PACKET_PIECE
+  } packet_action_e;
+
+  // outcome of a piece or message against the gap list (hfh_seq_piece)
+  typedef struct packed {
+    region_e                       region;
+    logic [RunCountW-1:0]          length;
+    logic                          ok;
+    hfh_pkg::hfh_place_e           place;
+    logic [hfh_pkg::GapW-1:0]      slot;
+    logic [hfh_pkg::GapW-1:0]      slot_next;
+    chan_state_t                   state;
+    logic                          drain;
+    logic                          opened;
+    logic [hfh_pkg::PositionW-1:0] off_high;
+    logic                          open_ok;
+    logic                          open_new;
+    gaps_t                         open_gaps;
+    logic [hfh_pkg::GapW-1:0]      free_slot;
+    logic [1:0]                    effect_valid;
+    hfh_pkg::hfh_gap_cmd_t [1:0]   effect;
+    logic                          recov_valid;
+    hfh_pkg::hfh_recov_event_t     recov;
+  } piece_t;
+
+  // decisions about a message that do not wait for the quota answer
+  typedef struct packed {
+    logic                          fresh_id;
+    logic                          line_used;
+    logic                          is_port;
+    logic                          run_cut;
+    logic                          run_break;
+    logic                          run_continues;
+    logic                          run_next;
+    logic                          recovery_dup;
+    logic                          packet_step;
+    logic                          gap_counted;
+    packet_action_e                action;
+    logic                          hold_wanted;
+    logic [hfh_pkg::IndexW-1:0]    close_index;
+    logic [RunCountW-1:0]          close_left;
+    logic [RunCountW-1:0]          close_below;
+    logic [hfh_pkg::PositionW-1:0] close_after;
+  } judge_t;
+
+  // everything an event changes and sends
+  typedef struct packed {
+    chan_state_t                 state;
+    run_t                        run;
+    logic                        run_write;
+    logic                        run_done;
+    logic                        job_valid;
+    job_t                        job;
+    verdict_e                    verdict;
+    logic [2:0]                  command_valid;
+    hfh_pkg::hfh_gap_cmd_t [2:0] command;
+    logic                        recov_valid;
+    hfh_pkg::hfh_recov_event_t   recov;
+    logic                        stat_valid;
+    hfh_pkg::hfh_seq_stat_t      stat;
+    logic                        reinject_valid;
+    event_t                      reinject;
+    logic                        dup_valid;
+    logic [RunCountW-1:0]        dup_count;
+    logic                        heartbeat_judged;
+    logic                        emits_item;
+    logic                        need_quota;
+    logic                        placed_drain;
+  } outcome_t;
+
   // position arithmetic modulo the sequence width
   function automatic logic [hfh_pkg::PositionW-1:0] position_mask(input logic [3:0] bytes);
     logic [hfh_pkg::PositionW-1:0] mask;

@@ -3,6 +3,9 @@ rtl/hfh_seq_pkg.sv
 rtl/hfh_ram_1r1w.sv
 rtl/hfh_seq_piece.sv
 rtl/hfh_seq_control.sv
+rtl/hfh_seq_judge.sv
+rtl/hfh_seq_message.sv
+rtl/hfh_seq_close.sv
 rtl/hfh_seq_classify.sv
 rtl/hfh_seq_arb.sv
 rtl/hfh_seq_route.sv

@@ -684,15 +684,16 @@ module tb_seq_smoke;
           cycle, dut.u_core.event_c_q.kind.name(), dut.u_core.event_c_q.source,
           dut.u_core.event_c_q.message.position, dut.u_core.event_c_q.message.first_in_packet,
           dut.u_core.event_c_q.message.last_in_packet, dut.u_core.state_c.expected,
-          dut.u_core.state_c.high, dut.u_core.state_c.draining, dut.u_core.u_classify.region.name(),
-          dut.u_core.u_classify.piece_ok, dut.u_core.state_c.gaps[0].valid,
-          dut.u_core.state_c.gaps[0].first, dut.u_core.state_c.gaps[0].last,
-          dut.u_core.state_c.gaps[0].state, dut.u_core.state_c.gaps[1].valid,
-          dut.u_core.state_c.gaps[1].first, dut.u_core.state_c.gaps[1].last,
-          dut.u_core.state_c.gaps[1].state, dut.u_core.state_c.gaps[2].valid,
-          dut.u_core.state_c.gaps[2].first, dut.u_core.state_c.gaps[2].last,
-          dut.u_core.state_c.gaps[2].state, dut.u_core.u_classify.run_i.first,
-          dut.u_core.u_classify.run_i.count, dut.u_core.u_classify.run_i.cursor);
+          dut.u_core.state_c.high, dut.u_core.state_c.draining,
+          dut.u_core.u_classify.piece.region.name(), dut.u_core.u_classify.piece.ok,
+          dut.u_core.state_c.gaps[0].valid, dut.u_core.state_c.gaps[0].first,
+          dut.u_core.state_c.gaps[0].last, dut.u_core.state_c.gaps[0].state,
+          dut.u_core.state_c.gaps[1].valid, dut.u_core.state_c.gaps[1].first,
+          dut.u_core.state_c.gaps[1].last, dut.u_core.state_c.gaps[1].state,
+          dut.u_core.state_c.gaps[2].valid, dut.u_core.state_c.gaps[2].first,
+          dut.u_core.state_c.gaps[2].last, dut.u_core.state_c.gaps[2].state,
+          dut.u_core.u_classify.run_i.first, dut.u_core.u_classify.run_i.count,
+          dut.u_core.u_classify.run_i.cursor);
     end
   end
 
