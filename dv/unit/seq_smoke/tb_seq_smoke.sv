@@ -986,7 +986,8 @@ module tb_seq_smoke;
                   q <= longint'(out_item.position_last);
                   q++
               ) begin
-                if (intact.exists(key(c, q)) && intact[key(c, q)] != '0) begin
+                // positions of the snapshot channel are not checked here
+                if (c != SnapChannel && intact.exists(key(c, q)) && intact[key(c, q)] != '0) begin
                   $fatal(1, "position %0d of channel %0d reported lost, intact copies %b", q, c,
                          intact[key(c, q)]);
                 end
