@@ -25,9 +25,9 @@ VERILATE := verilator --binary --timing --assert --x-assign unique --x-initial u
   -Wno-fatal -O1
 
 # coverage instrumentation
-# Every test is built with line coverage of rtl/ and the covergroups of dv/cover, so make coverage
-# only merges what make test left. COVERAGE=0 builds without them.
-COVERAGE ?= 1
+# COVERAGE=1 builds every test with line coverage of rtl/ and the covergroups of dv/cover, so make
+# coverage only merges what make test left. CI sets it.
+COVERAGE ?= 0
 COVER_SOURCES := $(sort $(wildcard dv/cover/*_cover.sv))
 COVER_COMMON := $(filter-out $(COVER_SOURCES),$(sort $(wildcard dv/cover/*.sv)))
 COVER_BUILD := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/cover/coverage.vlt \

@@ -429,8 +429,8 @@ waiting for the top level.
 Coverage
 --------
 
-make test builds every test with Verilator line coverage and the covergroups of dv/cover, and each
-passing run writes coverage.dat into its test folder. make coverage merges these files with
+make test COVERAGE=1, as CI runs it, builds every test with Verilator line coverage and the
+covergroups of dv/cover, and each passing run writes coverage.dat into its test folder. make coverage merges these files with
 verilator_coverage and reports the lines and branches of rtl/ by unit and by file, and every cover
 bin that no test hit. The target is 90% of the lines and 90% of the branches of rtl/ from all tests
 together, and every cover bin hit. make coverage fails when either figure is below it, when a bin
