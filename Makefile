@@ -173,3 +173,33 @@ FORCE:
 # synthesis
 
 include $(MAKEFILE_DIR)syn/synth.mk
+
+# formal proofs
+
+# each entry is FILE-TASK, a sby file under dv/formal and one of its tasks
+FORMAL_PROOFS := buf-pool
+FORMAL_TIMEOUT ?= 600
+
+.PHONY: formal
+
+formal: $(FORMAL_PROOFS:%=$(BUILD)/formal/%.status)
+	@failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  read -r result seconds < $(BUILD)/formal/$$proof.status; \
+	  echo "formal $$proof: $$result in $$seconds s"; \
+	  [ "$$result" = PASS ] || failed=1; \
+	done; \
+	exit $$failed
+
+# a proof passes only on a PASS status from sby, and an undecided or timed out proof fails;
+# sby copies the sources it names into its work folder, so it runs from dv/formal
+$(BUILD)/formal/%.status: FORCE
+	@rm -f $@; mkdir -p $(@D)
+	@file=$(firstword $(subst -, ,$*)); task=$(lastword $(subst -, ,$*)); \
+	dir=$(abspath $(BUILD))/formal/$*; \
+	start=$$(date +%s); status=0; \
+	(cd dv/formal && timeout -k 10 $(FORMAL_TIMEOUT) sby -f -d $$dir $$file.sby $$task) \
+	  > $(BUILD)/formal/$*.log 2>&1 || status=$$?; \
+	result=$$(awk '{ print $$1 }' $$dir/status 2> /dev/null || true); \
+	if [ $$status -eq 124 ]; then result=TIMEOUT; fi; \
+	echo "$${result:-ERROR} $$(( $$(date +%s) - start ))" > $@

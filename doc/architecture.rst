@@ -932,8 +932,14 @@ A bank's SRAM does one access per cycle and a read takes it first. A write to a 
 the cycle or that has writes waiting joins the bank's write queue of four entries, which writes its
 oldest entry in a cycle without a read. A read of a cell in the queue is served from the queue, the
 youngest copy first. Reads of a bank whose write queue is full are held off (cell_read_ready_o low),
-which bounds the queue, and two reads of one bank in one cycle are resolved by cell_read_ready_o,
-with the lanes taking turns. A cell written in one cycle is read correctly from the next.
+which bounds the queue. A cell written in one cycle is read correctly from the next.
+
+Two reads of one bank in one cycle are resolved by a turn flop that reset clears. While the turn is
+0 lane 0 is served and lane 1 is held off, and while it is 1 lane 1 is served and lane 0 is held
+off. The turn flips in every cycle in which both lanes ask for one bank (cell_read_valid_i of both
+lanes, cells of one bank), whether or not the served lane's read is taken, so the first conflict
+after reset goes to lane 0 and later conflicts alternate. The served lane is still held off while
+its bank's write queue is full.
 
 A held-off read waits only while writes into its bank keep the write queue full. Each such write
 takes a free cell of the bank, and while the bank's reads are held off it gains free cells only

@@ -389,6 +389,53 @@ proof states its depth with its result.
 - Progress within a bound. A drain list empties within a bound once no appends come, a paused drain
   resumes within 2,048 cycles, and a ring with a record and space is granted within a bound.
 
+Formal proofs
+-------------
+
+make formal runs every proof under dv/formal with SymbiYosys and fails on a failed, undecided or
+timed-out proof. Each property is written once as a single-expression concurrent assertion in a
+checker module (dv/formal/hfh_buf_check.sv), which read_slang accepts for the proof and which a
+unit test can take through the bind file beside it. The checker reads the ports and a few internal
+signals named in the bind file. The environment of a proof is a formal top in dv/formal that holds the
+unit at a small configuration, leaves every input free and constrains it only by the rules that the
+architecture specification gives the unit's neighbours.
+
+hfh_buf is proven at 8 cells in 2 banks and 2 channels, with each lane serving one channel. The
+environment grants writes only against cells granted to the lane in an earlier cycle, frees only
+cells that the lane wrote with their channel, keeps two frees of one cycle in distinct banks,
+keeps RESERVE_CELLS and CAP_CELLS within the pool, and leaves out holds above twice the pool, which
+are all refused alike. Cell contents are held at zero and the cell SRAM output is a cut point,
+because no control decision reads them. The checker keeps its own map of the cells handed out,
+from cell_write_cell_o and cell_free_i.
+
+==================================================================  =======  ============  ==================  ======  ========
+Property                                                            Unit     Engine        Depth               Result  Run time
+==================================================================  =======  ============  ==================  ======  ========
+cells handed out plus the free counts of the banks equal the total  hfh_buf  smtbmc yices  7 cycles (bounded)  PASS    103 s
+no cell is handed out twice, nor to both lanes at once               hfh_buf  smtbmc yices  7 cycles (bounded)  PASS    103 s
+the head of every bank names a cell that is not handed out          hfh_buf  smtbmc yices  7 cycles (bounded)  PASS    103 s
+a channel's use stays within its largest committed reserve and cap  hfh_buf  smtbmc yices  7 cycles (bounded)  PASS    103 s
+==================================================================  =======  ============  ==================  ======  ========
+
+The run time is that of one make formal run (buf-pool, all four properties in one run) on a
+shared machine. Two later runs of the same proof on that machine, with its memory exhausted by other
+jobs, did not finish: one reached the timeout of 600 s and one was killed after 637 s, and both
+count as failures. A deeper bound was tried and not reached: at 8 cells the step after the seventh
+did not finish within 15 minutes with yices, and an abc pdr run for an unbounded proof was stopped
+after 25 minutes in its third frame. Seven cycles take the pool from reset to full and let cells be
+freed and handed out again, but they do not cover a long run of reuse. The RTL assertions of
+hfh_buf sit under SYNTHESIS, which read_slang defines, so the proof covers the checker alone.
+
+These properties have no proof yet:
+
+- the link-write queue bound of hfh_buf, which still rests on its overflow assertion. The rules
+  stated for the neighbours allow four link writes into one bank in each of three cycles running,
+  which is more than the eight entries hold, so a proof needs a rule on how often hfh_gap links into
+  one bank, and the specification gives none.
+- the published pointer and publish bound of hfh_ring with its tracker.
+- the positions and GAP ranges of hfh_fanout per channel and ring, and the whole-packet rule.
+- no duplicate and in-order delivery of hfh_seq at two channels.
+
 Protocol models
 ---------------
 
