@@ -106,6 +106,28 @@ module tb_seq_judge;
     bench.run_phase();
   endtask
 
+  // packet sequencing with packets cut by framing: a part of a packet above E is refused, and the
+  // whole packet from the other line fills the gap
+  task automatic case_packet_abort();
+    if (bench.skipped("packet abort")) return;
+    $display("case packet abort");
+    enable(9, 2, RefAb, 40);
+    bench.begin_phase();
+    void'(send(0, 0, 9, LineA, 1, 3));
+    void'(send(20, 0, 9, LineA, 3, 4, 24, 2));
+    void'(send(60, 0, 9, LineA, 5, 3));
+    void'(send(100, 1, 9, LineB, 1, 3));
+    void'(send(120, 1, 9, LineB, 2, 2));
+    void'(send(140, 1, 9, LineB, 3, 4));
+    void'(send(160, 1, 9, LineB, 4, 2, 24, 1));
+    void'(send(180, 1, 9, LineB, 5, 3));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, 9, LineA, 4, 2));
+    void'(send(20, 0, 9, LineA, 6, 2));
+    bench.run_phase();
+  endtask
+
   // a packet above H holds 512 provisional messages, and the rest are refused
   task automatic case_provisional_limit();
     if (bench.skipped("provisional limit")) return;
@@ -255,6 +277,7 @@ module tb_seq_judge;
     case_fifth_gap();
     case_heartbeat();
     case_abort();
+    case_packet_abort();
     case_provisional_limit();
     case_long_short();
     case_aligned_burst();
