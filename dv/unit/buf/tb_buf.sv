@@ -202,6 +202,8 @@ module tb_buf;
   int raises_clipped = 0;
   int lowered_followed = 0;
   int bank_conflicts = 0;
+  int read_turn = 0;
+  int turns_served = 0;
   int read_holdoffs = 0;
   int longest_wait = 0;
   int link_checks = 0;
@@ -248,6 +250,7 @@ module tb_buf;
       cap_goal[c] = 0;
     end
     committed = 0;
+    read_turn = 0;
     scan_phase = -1;
     calibrate_channel = -1;
     for (int b = 0; b < NumBanks; b++) begin
@@ -694,6 +697,11 @@ module tb_buf;
         )) begin
       bank_conflicts++;
       if (read_taken[0] && read_taken[1]) fail("both lanes read one bank in one cycle");
+      if (read_taken[1-read_turn])
+        fail($sformatf(
+             "lane %0d read bank %0d out of turn", 1 - read_turn, bank_of(read_held_address[0])));
+      if (read_taken[read_turn]) turns_served++;
+      read_turn = 1 - read_turn;
       if (!read_taken[0] && !read_taken[1] && read_wait[0] > 1 && read_wait[1] > 1)
         fail("neither lane's read of one bank was taken twice in a row");
     end
@@ -1177,6 +1185,7 @@ module tb_buf;
           data_checks - taken_before, step_count - start_step, bank_conflicts, read_holdoffs,
           longest_wait);
       if (bank_conflicts < 1000) fail("same-bank reads met too few bank conflicts");
+      if (turns_served < 1000) fail("too few bank conflicts were served in turn");
     end
     drain_all();
 
