@@ -414,7 +414,7 @@ each commit piece kind, fifth-slot refusal                    hfh_seq       seq_
 provisional abort with a pending session, sync and extension  hfh_seq       seq_provisional_abort_cg    seq_judge, top_corrupt_frame
 hold ended by the other line, the timer, line down            hfh_seq       seq_hold_end_cg             seq_session
 append in the cycle the drain list runs empty                 hfh_gap       gap_drain_cg                gap_runs, top_drain_append
-drain pause started, cleared, at its limit                    hfh_gap       gap_drain_cg                gap_runs, top_drain_pause
+drain pause started, cleared, at its limit                    hfh_gap       gap_pause_cg                gap_runs, top_drain_pause
 quota refusal at reserve plus cap and at the total            hfh_buf       buf_quota_refusal_cg        buf, top_quota_change
 both lanes reading one bank, write queue bypass               hfh_buf       buf_read_conflict_cg,       buf
                                                                             buf_write_queue_cg

@@ -87,7 +87,7 @@ bind hfh_recov_answer hfh_recov_answer_cover u_cover (
     .recovery_i    (2'(settings.recovery)),
     .requested_i   (requested_i[answer_index]),
     .kind_i        (2'(kind_i[answer_index])),
-    .retries_i     (retries_i[answer_index]),
+    .retries_i     (old_range.retries),
     .request_i     (decide_request_o),
     .decided_kind_i(2'(decide_kind_o))
 );
