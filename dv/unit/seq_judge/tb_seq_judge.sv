@@ -203,6 +203,8 @@ module tb_seq_judge;
     tag_a = bench.next_tag;
     void'(send(0, 0, Ch, LineA, 1, 1));
     void'(send(20, 0, Ch, LineA, 2, 3));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_a);
     fork
       bench.run_phase();
       begin
@@ -213,11 +215,9 @@ module tb_seq_judge;
     bench.begin_phase();
     tag_b = bench.next_tag;
     void'(send(0, 1, Ch, LineB, 2, 3));
+    for (int k = 0; k < 3; k++) expect_item(Ch, RefMessage, LineB, 2, k, tag_b + k);
     bench.run_phase();
 
-    expect_item(Ch, RefSession, 3, 1);
-    expect_item(Ch, RefMessage, LineA, 1, 0, tag_a);
-    for (int k = 0; k < 3; k++) expect_item(Ch, RefMessage, LineB, 2, k, tag_b + k);
     bench.own_counters[Ch][RefMessages] = 4;
     bench.own_counters[Ch][RefRefused]  = 3;
   endtask
@@ -237,6 +237,8 @@ module tb_seq_judge;
     bench.begin_phase();
     tag_s = bench.next_tag;
     void'(send(0, 0, Ch, LineA, 1, 1));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
     bench.run_phase();
     bench.begin_phase();
     bench.next_lengths = '{24, 24, 600, 24};
@@ -245,13 +247,11 @@ module tb_seq_judge;
     tag_b = bench.next_tag;
     void'(send(10, 1, Ch, LineB, 2, 1));
     void'(send(20, 1, Ch, LineB, 3, 4, 24, 1));
-    bench.run_phase();
-
-    expect_item(Ch, RefSession, 3, 1);
-    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
     expect_item(Ch, RefMessage, LineB, 2, 0, tag_b);
     expect_item(Ch, RefMessage, LineB, 3, 0, tag_b + 1);
     for (int k = 1; k < 4; k++) expect_item(Ch, RefMessage, LineA, 3, k, tag_a + k);
+    bench.run_phase();
+
     bench.own_counters[Ch][RefMessages] = 6;
     bench.own_counters[Ch][RefDupA] = 1;
   endtask
