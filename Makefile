@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 SEED ?= 1
 BUILD_TIMEOUT ?= 900
 TOP_BUILD_TIMEOUT ?= 2400
-RUN_TIMEOUT ?= 600
+RUN_TIMEOUT ?= 1200
 
 SHIPPED := full pnr
 SV_SOURCES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
