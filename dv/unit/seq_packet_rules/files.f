@@ -15,5 +15,5 @@ dv/unit/seq_common/hfh_ref_seq_pkg.sv
 dv/unit/seq_common/hfh_tb_seq_neighbour.sv
 dv/unit/seq_common/hfh_tb_seq_bench.sv
 dv/unit/seq_judge/tb_seq_judge.sv
-dv/unit/seq_part_delivered_run/tb_seq_part_delivered_run.sv
+dv/unit/seq_packet_rules/tb_seq_packet_rules.sv
 dv/ref/hfh_ref_seq.c

@@ -36,7 +36,7 @@ The top level hfh is built with every unit and runs end to end: a message travel
 | hfh_ram_1r1w, hfh_ram_sp, hfh_reset_sync | ram_1r1w, ram_sp, reset_sync | pass |
 | hfh_rx_parse | rx_parse, rx_parse_smoke | pass |
 | hfh_frame | frame, frame_smoke | pass |
-| hfh_seq | seq_judge, seq_part_delivered_run, seq_session, seq_smoke | seq_part_delivered_run is listed as known failing, the others pass |
+| hfh_seq | seq_judge, seq_packet_rules, seq_session, seq_smoke | seq_packet_rules is listed as known failing, the others pass |
 | hfh_gap, hfh_buf | gap, gap_smoke, buf_smoke, buf | buf_smoke is listed as known failing, the others pass |
 | hfh_recov | recov_smoke | pass |
 | hfh_regs | regs_smoke | pass |
@@ -106,7 +106,7 @@ Failing tests, listed in dv/known_failing.txt (they run in `make test` and do no
 - recov_lost_bound: channel 0 reports LOST 4 with 4 GAP records where the test expects 3, not traced.
 - top_quota_lower: the test reaches its watchdog before its first measurement, not traced. The bound on a lowered reserve or cap is checked by the buf unit test.
 - buf_smoke: its own model of hfh_buf follows the earlier rule for a lowered reserve or cap, which the interface specification replaced.
-- seq_part_delivered_run: the directed case of a packet-sequenced run that stays provisional while the other line delivers part of its packet sees 4 of its 7 items, so the rule of doc/architecture.rst (Packet close) is not shown to hold, not traced.
+- seq_packet_rules: the two packet sequencing rules below are not implemented.
 
 Targets not met and open design points:
 
@@ -117,7 +117,7 @@ Targets not met and open design points:
 - Whole-block synthesis: `make synth` at full size has not finished. Its third attempt reached the coarse synthesis after the hierarchy was kept, in 33 minutes at 670 MB, and was stopped to free the machine for simulation. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes.
 - Area: hfh_regs takes 213,384 cells before placement at full size (make synth-unit): hfh_regs_channel 88,827, hfh_regs_stats 57,194, hfh_regs_global 33,434, hfh_regs_port 14,577 and about 17,400 in the 17 RAM wrappers of the counter copies and the shadow. Moving the committed settings into RAM copies changes the ports that the other units read, and a single statistics RAM is not built.
 - rtl/hfh.sv gates the AXI valid and ready outputs and irq_o with the reset, because unit flops held in reset from time zero take their reset value only at the first edge.
-- Packet sequencing: the reference model dv/ref/hfh_ref_seq.c still follows the earlier rules in the two corners the specification now settles (a message above the expected index of an untouched packet E is refused, and a run stays provisional when the other line delivers part of its packet). seq_judge checks the first against expected records of its own and passes, seq_part_delivered_run checks the second and fails (above), and the top-level packet tests do not reach either. A line R message of packet E is delivered at the expected index whenever a gap covers E, without comparing its index, so a server that resends a partly delivered packet from index 0 could deliver messages twice (found by reading, not tested).
+- Packet sequencing: the specification now settles two corners (doc/architecture.rst, Classification and Packet close): a message above the expected index of an untouched packet E is refused, and a run stays provisional when the other line delivers part of its packet and drains from the expected index at its close. hfh_seq and the sequencing model dv/ref/hfh_ref_seq.c still follow the earlier rules, under which the first message is dropped as a duplicate when E has no gap and the second run is resolved only at its close. An implementation of both made the random rounds of seq_judge differ from the model (channel 32 in round 2, a message where the model releases a heartbeat), which was not traced in time, so it was taken back. seq_packet_rules checks both rules against expected records of its own and fails. A line R message of packet E is delivered at the expected index whenever a gap covers E, without comparing its index, so a server that resends a partly delivered packet from index 0 could deliver messages twice (found by reading, not tested).
 - hfh_recov: a message longer than about 540 bytes, or a channel with packet sequencing, needs retries of at least 1, because only the full-chunk retry carries it. An empty LAST frame falls back to the request timeout when frame 4 cuts a packet before its first descriptor or a request has 31 packets in flight. Requests are picked by context index, so a large request waiting for 88 units can be passed by smaller ones. A close frees its context without comparing its range, which is safe because the snapshot cut no longer reports a slot closed twice (close_frees_its_slot_a covers the closes of hfh_seq_control, not those of hfh_seq_piece). The lost-range confirmation assumes that hfh_seq handles a lane's commands in order.
 - hfh_gap: a flush waits one cycle longer since its stop is registered, and the skip count of a cut assumes that a run holds fewer positions than there are cells.
 - The bank supply rule of hfh_buf refuses a hold, within its reservation too, when the free cells outside the fullest bank do not cover every granted and unwritten cell of both lanes, so near the total only one lane at a time is granted.
