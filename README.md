@@ -51,7 +51,7 @@ The top level hfh is built with every unit and runs end to end: a message travel
 
 The tests named after a unit or after the block alone (and the delivery_, recov_ and gap_ tests) are written from the specification against the ports, with expected values from the C reference model in dv/ref (ingress, sequencing, fanout and ring writer, and the end-to-end glue of hfh_ref_top.c) or, for the recovery tests, from the publisher history kept by the recovery server model (dv/tb/hfh_tb_recov_pkg.sv). The `_smoke` tests carry a model of their own inside the testbench and check the RTL against its designer's reading of the specification. dv/known_failing.txt gives the reason of each known failing test.
 
-The protocol models of sequencing and recovery (dv/model) passed `make model` in an earlier run, with the state counts and run times in doc/protocol.rst, and `make counterexample` found all seven recorded counterexamples. Neither was run again after the changes to hfh_seq, hfh_gap and hfh_recov described in doc/architecture.rst, so the models' agreement with the new snapshot cut, packet rules and lost-range confirmation is stated there but not checked. The seq_ and recov_ tests named after a counterexample replay it at the top level. The documents are doc/interface.rst (ports, registers, record formats), doc/architecture.rst (the units), doc/protocol.rst (the models), doc/verification.rst (the test plan) and doc/design_review.rst (the review table). The register header is include/hfh_regs.h.
+The protocol models of sequencing and recovery (dv/model) passed `make model` in an earlier run, with the state counts and run times in doc/protocol.rst, and `make counterexample` found all seven recorded counterexamples. Neither was run again after this tree's changes to the snapshot cut of hfh_seq and hfh_gap and the lost-range confirmation of hfh_recov, so the models do not check them. The seq_ and recov_ tests named after a counterexample replay it at the top level. The documents are doc/interface.rst (ports, registers, record formats), doc/architecture.rst (the units), doc/protocol.rst (the models), doc/verification.rst (the test plan) and doc/design_review.rst (the review table). The register header is include/hfh_regs.h.
 
 ## Build and test
 
@@ -129,7 +129,7 @@ Targets not met and open design points:
 - The largest record a ring takes is half its size less 32 bytes, and a packet whose flit bound exceeds it is dropped whole, so a 4 KiB ring drops packets of more than 31 flits.
 - The testbench: the stage monitor stamps the arbiter's pick at the port descriptor handshake, takes the hfh_seq verdict and the lane output as one event, infers the fanout queue write from the queue counts, and stamps the hfh_sched choice one cycle late at its registered pop. top_config_change never commits inside one of the channel's own packets. top_reset does not run a MAC reset alone or a recovery source reset alone, because the MAC model cannot cut a frame. recov_close_reuse cannot show that its sweep hit the window between two close reports, which the design no longer has.
 - Coverage: see the coverage row below. Several cover points repeat a branch condition of the RTL, so they drift when the RTL changes, as the sequencing ones did.
-- The protocol models were not run again after this tree's changes to the snapshot cut, the packet rules and the lost-range confirmation.
+- The protocol models were not run again after this tree's changes to the snapshot cut and the lost-range confirmation.
 
 ## Measured results
 
@@ -150,7 +150,7 @@ Every figure below is from seed 1 unless it says otherwise.
 | end to end, one port, one channel, one ring | every record as the model predicts | 1,519 records compared byte for byte with two wraps (top_smoke) | test |
 | protocol models | every state explored, no error, within 300 s each | recovery 638,757 states in 134 s, pipeline 631,135 states in 275 s, on a loaded machine, in an earlier run on a tree before this one's sequencing and recovery changes (not run again) | model |
 | formal proofs | every proof passes, bounded ones with their depth | hfh_buf cell pool at 8 cells, 2 banks and 2 channels: cells handed out plus free equal the total, no cell handed out twice, every bank head free, no channel above its reserve plus cap, bounded at depth 7, passed in 40 s; the other proofs are not written | formal |
-| mutants killed | 30 of 30, at most two waived | MUTANTS_ROW | mutants |
+| mutants killed | 30 of 30, at most two waived | 30 rows drawn for 10 units, all run by make mutants in CI: 22 killed, M10, M15, M16 and M30 equivalent (M16 by the Yosys SAT miter of dv/mutants/m16, M15 and M10 by Yosys equivalence runs, M10's on an earlier hfh_fanout_queue and argued for the current one, M30 argued from the widths of its constant), M06 and M19 waived, M23 and M25 (hfh_seq) survive seq_judge, listed as a known shortfall | mutants |
 | line and branch coverage | 90% | COVERAGE_ROW | coverage |
 | timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | not measured on this tree; last figures hfh_recov +345 ps, hfh_ring +45 ps, hfh_sched +1 ps, hfh_fanout -783 ps, hfh_regs -371 ps, hfh_gap -873 ps, hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
 | whole block at full size | synthesized and timed | did not finish (see Known issues) | synth |
