@@ -6,8 +6,10 @@ MAKEFILE_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 BUILD ?= build
 JOBS ?= $(shell nproc)
 SEED ?= 1
-BUILD_TIMEOUT ?= 900
-TOP_BUILD_TIMEOUT ?= 2400
+# Wall-clock limits only, which catch a hung tool. They are sized for CI, where the coverage builds
+# share the machine with the mutant copies, and the cycle watchdog of each test is what fails a test.
+BUILD_TIMEOUT ?= 2400
+TOP_BUILD_TIMEOUT ?= 3600
 RUN_TIMEOUT ?= 1200
 
 SHIPPED := full pnr
