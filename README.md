@@ -128,6 +128,7 @@ Targets not met and open design points:
 - hfh_frame delays a payload beat by 4 to 6 cycles depending on how the payload falls across beats, so first arrival between two copies completing within two cycles of each other is decided inside the block. hfh_frame busy_o, and so COMMIT.PENDING, can stay high across packets while messages under 16 bytes keep its input buffer backed up.
 - The largest record a ring takes is half its size less 32 bytes, and a packet whose flit bound exceeds it is dropped whole, so a 4 KiB ring drops packets of more than 31 flits.
 - The testbench: the stage monitor stamps the arbiter's pick at the port descriptor handshake, takes the hfh_seq verdict and the lane output as one event, infers the fanout queue write from the queue counts, and stamps the hfh_sched choice one cycle late at its registered pop. top_config_change never commits inside one of the channel's own packets. top_reset does not run a MAC reset alone or a recovery source reset alone, because the MAC model cannot cut a frame. recov_close_reuse cannot show that its sweep hit the window between two close reports, which the design no longer has.
+- CI time: `.ci/run` takes about 40 minutes against the half hour aimed at, because the coverage builds, the shared top-level build (about 20 minutes with coverage) and the 30 mutant copies, one of which builds the whole block again for M24, share the eight cores, and top_fairness, top_recovery, top_isolation and top_latency each simulate for several minutes.
 - Coverage: see the coverage row below. Several cover points repeat a branch condition of the RTL, so they drift when the RTL changes, as the sequencing ones did.
 - The protocol models were not run again after this tree's changes to the snapshot cut and the lost-range confirmation.
 
@@ -151,8 +152,8 @@ Every figure below is from seed 1 unless it says otherwise.
 | protocol models | every state explored, no error, within 300 s each | recovery 638,757 states in 134 s, pipeline 631,135 states in 275 s, on a loaded machine, in an earlier run on a tree before this one's sequencing and recovery changes (not run again) | model |
 | formal proofs | every proof passes, bounded ones with their depth | hfh_buf cell pool at 8 cells, 2 banks and 2 channels: cells handed out plus free equal the total, no cell handed out twice, every bank head free, no channel above its reserve plus cap, bounded at depth 7, passed in 40 s; the other proofs are not written | formal |
 | mutants killed | 30 of 30, at most two waived | 30 rows drawn for 10 units, all run by make mutants in CI: 22 killed, M10, M15, M16 and M30 equivalent (M16 by the Yosys SAT miter of dv/mutants/m16, M15 and M10 by Yosys equivalence runs, M10's on an earlier hfh_fanout_queue and argued for the current one, M30 argued from the widths of its constant), M06 and M19 waived, M23 and M25 (hfh_seq) survive seq_judge, listed as a known shortfall | mutants |
-| line and branch coverage | 90% | COVERAGE_ROW | coverage |
+| line and branch coverage | 90% | met for lines and branches, missed for cover points: 97.2% of lines and 96.3% of branches of rtl/ over every passing test but gap and gap_smoke, which overran the earlier 900 s build limit in that run (hfh_gap alone 87.6% and 90.3% without them); 56 of 138 cover bins never hit, listed as a known shortfall | coverage |
 | timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | not measured on this tree; last figures hfh_recov +345 ps, hfh_ring +45 ps, hfh_sched +1 ps, hfh_fanout -783 ps, hfh_regs -371 ps, hfh_gap -873 ps, hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
 | whole block at full size | synthesized and timed | did not finish (see Known issues) | synth |
 | reduced-size layout, ASAP7 | routed, no DRC violation, no negative setup or hold slack | not run (make pnr does not exist yet) | pnr |
-| CI run time | half an hour on eight cores | CI_ROW | .ci/run |
+| CI run time | half an hour on eight cores | missed: 39 minutes from lint to mutants on this machine's 8 cores (make test with coverage 2,021 s beside the mutant copies, lint and elab), in a run on a fresh clone that failed only on the build limit of gap and gap_smoke, raised since; the post-session run has not been timed | .ci/run |
