@@ -82,8 +82,13 @@ format:
 	verible-verilog-format --inplace $(SV_SOURCES)
 
 format-check:
+	@mkdir -p $(BUILD)
 	@echo "verible format check, $(words $(SV_SOURCES)) files"
-	@verible-verilog-format --verify --inplace $(SV_SOURCES)
+	@# verible exits 0 on a file it cannot parse, so its syntax errors fail the check here
+	@verible-verilog-format --verify --inplace $(SV_SOURCES) 2> $(BUILD)/format-check.log || \
+	  { cat $(BUILD)/format-check.log >&2; exit 1; }
+	@if grep -q 'syntax error' $(BUILD)/format-check.log; then \
+	  cat $(BUILD)/format-check.log >&2; exit 1; fi
 
 # elaboration
 

@@ -21,11 +21,11 @@ module tb_recov_smoke;
   localparam int unsigned SnapshotCredit = 24 * (224 - 2);
 
   function automatic int unsigned range_credit(longint unsigned first, longint unsigned last);
-    longint unsigned units;
-    units = 5 * (last - first + 1) + 4;
-    if (units < 24) units = 24;
-    if (units > 224) units = 224;
-    return 24 * int'(units);
+    longint unsigned unit_count;
+    unit_count = 5 * (last - first + 1) + 4;
+    if (unit_count < 24) unit_count = 24;
+    if (unit_count > 224) unit_count = 224;
+    return 24 * int'(unit_count);
   endfunction
 
   // clock, cycle count and watchdog
@@ -512,7 +512,7 @@ module tb_recov_smoke;
     hfh_recov_cmd_t   query;
     hfh_recov_cmd_t   lost;
     hfh_flit_t        flit;
-    byte unsigned     packet     [$];
+    byte unsigned     packet          [$];
     hfh_recov_event_t ev;
     longint unsigned  begin_time;
     int unsigned      timeouts_before;
