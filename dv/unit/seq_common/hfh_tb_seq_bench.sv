@@ -171,10 +171,13 @@ module hfh_tb_seq_bench
   } entry_t;
 
   entry_t staged[$];
-  entry_t scheduled[2][$];
-  hfh_message_t desc_fifo[2][$];
-  hfh_beat_t beat_fifo[2][$];
-  int port_last[2];
+  // feeder 2 is the recovery input
+  localparam int Recovery = 2;
+
+  entry_t scheduled[3][$];
+  hfh_message_t desc_fifo[3][$];
+  hfh_beat_t beat_fifo[3][$];
+  int port_last[3];
   int phase_base = 0;
   longint next_tag = 1;
   int sequence_bytes[Profiles];
@@ -260,11 +263,11 @@ module hfh_tb_seq_bench
     if (at <= port_last[port]) at = port_last[port] + 1;
     port_last[port] = at;
     desc.stamp = StampW'(at);
-    desc.port = PortW'(port);
+    if (port != Recovery) desc.port = PortW'(port);
     e.cycle = at;
-    e.port = port;
-    e.desc = desc;
-    e.tag = tag;
+    e.port  = port;
+    e.desc  = desc;
+    e.tag   = tag;
     staged.push_back(e);
   endfunction
 
@@ -331,6 +334,59 @@ module hfh_tb_seq_bench
     return port_last[port] - phase_base + 1;
   endfunction
 
+  // one packet-sequenced packet whose messages carry the given indices, the last one ending it
+  function automatic int add_indices(input int at, input int port, input int channel,
+                                     input int line, input logic [SessionW-1:0] session,
+                                     input longint position, input int indices[$],
+                                     input int length = 24);
+    hfh_message_t desc;
+    int when;
+    when = phase_base + at;
+    desc = '0;
+    desc.channel = ChannelW'(channel);
+    desc.line = hfh_line_e'(line);
+    desc.session = session;
+    desc.packet_mode = 1'b1;
+    desc.kind = KIND_MESSAGE;
+    desc.position = PositionW'(position & position_mask(channel));
+    desc.length = LengthW'(length);
+    foreach (indices[k]) begin
+      when += spacing_of(length);
+      desc.index = IndexW'(indices[k]);
+      desc.first_in_packet = k == 0;
+      desc.last_in_packet = k == indices.size() - 1;
+      desc.packet_flits = k == 0 ? PacketFlitsW'(indices.size()) : '0;
+      desc.timestamp = TimeW'(when) * TimeW'(TimeStep);
+      stage(when, port, desc, next_tag);
+      next_tag++;
+    end
+    return port_last[port] - phase_base + 1;
+  endfunction
+
+  // one descriptor on the recovery input: a line R message or a snapshot descriptor
+  function automatic int add_recovery(
+      input int at, input int channel, input hfh_kind_e kind, input logic [SessionW-1:0] session,
+      input longint position, input int index = 0, input int length = 24, input bit last = 1'b1);
+    hfh_message_t desc;
+    int when;
+    when = phase_base + at;
+    desc = '0;
+    desc.kind = kind;
+    desc.channel = ChannelW'(channel);
+    desc.line = LINE_R;
+    desc.session = session;
+    desc.packet_mode = packet_profile[channel_profile[channel]];
+    desc.position = PositionW'(position & position_mask(channel));
+    desc.index = IndexW'(index);
+    desc.first_in_packet = index == 0;
+    desc.last_in_packet = last;
+    desc.timestamp = TimeW'(when) * TimeW'(TimeStep);
+    if (kind inside {KIND_MESSAGE, KIND_SNAP_MESSAGE}) desc.length = LengthW'(length);
+    stage(when, Recovery, desc, next_tag);
+    next_tag++;
+    return port_last[Recovery] - phase_base + 1;
+  endfunction
+
   // feed the model in judging order, then hand the entries to the port feeders
   task automatic run_phase(input int settle = QuietCycles);
     entry_t order[$];
@@ -341,12 +397,14 @@ module hfh_tb_seq_bench
       int kind;
       d = order[k].desc;
       kind = d.aborted ? RefAbort : d.kind == KIND_HEARTBEAT ? RefHeartbeat : RefMessage;
+      if (order[k].port == Recovery && !own_channel[int'(d.channel)] && d.kind != KIND_MESSAGE)
+        fail($sformatf("channel %0d: the model takes no snapshot descriptor", d.channel));
       if (!own_channel[int'(d.channel)])
-        hfh_ref_seq_message(int'(d.channel), order[k].port, int'(d.line), kind,
-                            longint'(d.position), int'(d.index), int'(d.length),
-                            int'(d.first_in_packet), int'(d.last_in_packet),
-                            longint'(d.session[63:0]), int'(d.session[79:64]),
-                            longint'(d.timestamp), longint'(order[k].cycle), order[k].tag);
+        hfh_ref_seq_message(
+            int'(d.channel), order[k].port == Recovery ? RefRecoveryPort : order[k].port,
+            int'(d.line), kind, longint'(d.position), int'(d.index), int'(d.length),
+            int'(d.first_in_packet), int'(d.last_in_packet), longint'(d.session[63:0]),
+            int'(d.session[79:64]), longint'(d.timestamp), longint'(order[k].cycle), order[k].tag);
       scheduled[order[k].port].push_back(order[k]);
     end
     staged.delete();
@@ -355,12 +413,12 @@ module hfh_tb_seq_bench
 
   // port feeders, entries become visible in the cycle after their stamp
   always @(negedge clk) begin
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < 3; p++) begin
       while (scheduled[p].size() > 0 && scheduled[p][0].cycle < cycle) begin
         entry_t e;
         e = scheduled[p].pop_front();
         desc_fifo[p].push_back(e.desc);
-        if (e.desc.kind == KIND_MESSAGE) begin
+        if (e.desc.kind inside {KIND_MESSAGE, KIND_SNAP_MESSAGE}) begin
           int beats;
           beats = e.desc.length > BeatBytes ? (int'(e.desc.length) + BeatBytes - 1) / BeatBytes : 1;
           for (int b = 0; b < beats; b++) begin
@@ -374,11 +432,17 @@ module hfh_tb_seq_bench
           end
         end
       end
+    end
+    for (int p = 0; p < 2; p++) begin
       port_desc_valid[p] <= desc_fifo[p].size() > 0 && $urandom_range(99) >= desc_stall_percent;
       if (desc_fifo[p].size() > 0) port_desc[p] <= desc_fifo[p][0];
       port_beat_valid[p] <= beat_fifo[p].size() > 0 && $urandom_range(99) >= beat_stall_percent;
       if (beat_fifo[p].size() > 0) port_beat[p] <= beat_fifo[p][0];
     end
+    recovery_desc_valid <= desc_fifo[Recovery].size() > 0;
+    if (desc_fifo[Recovery].size() > 0) recovery_desc <= desc_fifo[Recovery][0];
+    recovery_beat_valid <= beat_fifo[Recovery].size() > 0;
+    if (beat_fifo[Recovery].size() > 0) recovery_beat <= beat_fifo[Recovery][0];
   end
 
   always @(posedge clk) begin
@@ -386,6 +450,8 @@ module hfh_tb_seq_bench
       if (rst_n && port_desc_valid[p] && port_desc_ready[p]) void'(desc_fifo[p].pop_front());
       if (rst_n && port_beat_valid[p] && port_beat_ready[p]) void'(beat_fifo[p].pop_front());
     end
+    if (rst_n && recovery_desc_valid && recovery_desc_ready) void'(desc_fifo[Recovery].pop_front());
+    if (rst_n && recovery_beat_valid && recovery_beat_ready) void'(beat_fifo[Recovery].pop_front());
   end
 
   // +trace prints the traffic at the lane boundary
@@ -812,7 +878,7 @@ module hfh_tb_seq_bench
   // waiting
 
   function automatic bit ports_empty();
-    for (int p = 0; p < 2; p++)
+    for (int p = 0; p < 3; p++)
     if (scheduled[p].size() > 0 || desc_fifo[p].size() > 0 || beat_fifo[p].size() > 0) return 1'b0;
     return 1'b1;
   endfunction
@@ -848,6 +914,7 @@ module hfh_tb_seq_bench
       port_beat_valid[p] = 1'b0;
       port_last[p] = 0;
     end
+    port_last[Recovery] = 0;
     for (int ch = 0; ch < Channels; ch++) begin
       channel_cfg[ch] = '0;
       channel_profile[ch] = 0;

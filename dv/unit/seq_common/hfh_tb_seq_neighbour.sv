@@ -357,11 +357,38 @@ module hfh_tb_seq_neighbour
     drain_list list;
     case (c.op)
       GAP_COMMIT: begin
-        if (c.place == PLACE_DRAIN)
-          drain_append(c.channel, c.epoch, c.position, 0, 1'b0, c.slot[SlotW-1]);
+        // a packet-sequenced close at E drains from the expected index, the first message named
+        if (c.place == PLACE_DRAIN) begin
+          message_table t;
+          held_item h;
+          h = null;
+          if (c.first != '0) begin
+            t = command_target(int'(c.port), int'(c.first));
+            h = t.entry[int'(c.first)];
+          end
+          if (h != null && h.item.packet_mode)
+            drain_append(c.channel, c.epoch, c.position, int'(h.item.index), 1'b1, c.slot[SlotW-1]);
+          else drain_append(c.channel, c.epoch, c.position, 0, 1'b0, c.slot[SlotW-1]);
+        end
         table_resolve(int'(c.port), int'(c.first), int'(c.last), c.place != PLACE_FREE, c.epoch);
       end
-      GAP_DRAIN: drain_append(c.channel, c.epoch, c.position, 0, 1'b0, c.slot[SlotW-1]);
+      GAP_DRAIN: begin
+        // a snapshot cut drops the first skip positions of the run, every index of each
+        logic [PositionW-1:0] start;
+        start = c.position;
+        for (int n = 0; n < int'(c.skip); n++) begin
+          key_t keys[$];
+          foreach (committed[key])
+          if (key[95:88] == 8'(c.channel) && key[87:80] == 8'(c.epoch) && key[79:16] == start)
+            keys.push_back(key);
+          foreach (keys[k]) begin
+            release_cells(committed[keys[k]]);
+            committed.delete(keys[k]);
+          end
+          start = position_next(int'(c.channel), start);
+        end
+        drain_append(c.channel, c.epoch, start, 0, 1'b0, c.slot[SlotW-1]);
+      end
       GAP_DISCARD: begin
         if (c.all) begin
           key_t keys[$];
@@ -402,7 +429,7 @@ module hfh_tb_seq_neighbour
         lists[c.channel] = kept;
         current_bank[c.channel] = !current_bank[c.channel];
       end
-      default:   fail($sformatf("gap command %0d", c.op));
+      default: fail($sformatf("gap command %0d", c.op));
     endcase
   endfunction
 
