@@ -43,11 +43,13 @@ module hfh_seq_close
     logic [RunCountW-1:0] taken;
     logic                 close_free;
     logic                 close_refuse;
+    logic                 close_part;
 
     out           = base_i;
     taken         = piece.length;
     close_free    = 1'b0;
     close_refuse  = 1'b0;
+    close_part    = 1'b0;
 
     out.run_write = 1'b1;
     if (!settings_i.enable) begin
@@ -107,9 +109,11 @@ module hfh_seq_close
               taken        = judged.close_below;
               close_free   = 1'b1;
               close_refuse = 1'b0;
-            end else if (judged.close_index != cs.index || !run_i.ends) begin
+            end else if (judged.close_index != cs.index) begin
               close_free   = 1'b1;
-              close_refuse = cs.index == '0 && piece.off_high != '0;
+              close_refuse = cs.index == '0;
+            end else if (!run_i.ends) begin
+              close_part = 1'b1;
             end
           end
           REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT: begin
@@ -133,6 +137,14 @@ module hfh_seq_close
         out.dup_count        = taken;
         out.command[0].place = PLACE_FREE;
         out.stat.refused     = close_refuse ? IndexW'(taken) : '0;
+      end else if (close_part) begin
+        // the run ends inside packet E, so E stays and the index moves past the run
+        out.state                = cs;
+        out.state.index          = judged.close_index + IndexW'(taken);
+        out.state.heartbeat_done = 1'b0;
+        out.state.draining       = 1'b1;
+        out.command[0].place     = PLACE_DRAIN;
+        out.placed_drain         = 1'b1;
       end else begin
         out.state                = piece.state;
         out.command[0].place     = piece.place;

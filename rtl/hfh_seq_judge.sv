@@ -86,7 +86,7 @@ module hfh_seq_judge
   assign run_break = run_active && run_i.open && !run_i.refusing && !run_cut && st.synced
       && message.kind == KIND_MESSAGE && message.session == st.session && message.line != LINE_R
       && (packet_mode_i ? region == REGION_DUP
-        || (region == REGION_AT_E && !(st.index == '0 && off_high == '0))
+        || (region == REGION_AT_E && (message.index < st.index || !run_next))
         : message.position != ((run_i.first + PositionW'(run_i.count)) & mask_i)
         && region != REGION_ABOVE);
   assign run_continues = run_active && !run_cut && !run_break;
@@ -107,7 +107,7 @@ module hfh_seq_judge
       REGION_AT_E: begin
         if (message.index == st.index) begin
           packet_action = PACKET_AT_E;
-        end else if (message.index > st.index && st.index == '0 && off_high != '0) begin
+        end else if (message.index > st.index && st.index == '0) begin
           packet_action = PACKET_REFUSE;
         end
       end

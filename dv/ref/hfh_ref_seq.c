@@ -522,7 +522,8 @@ static void deliver_at_expected(seq_channel *c, seq_msg *m) {
   c->ties[c->tie_next].line = m->line;
   c->ties[c->tie_next].arrival = m->arrival;
   c->tie_next = (c->tie_next + 1) % SEQ_TIES;
-  if (g == 0 && c->expected_index == 0 && c->gaps[0].first == position) {
+  /* the head gap keeps covering packet E until its last message */
+  if (g == 0 && key_last(c, m) && c->gaps[0].first == position) {
     if (c->gaps[0].first == c->gaps[0].last) gap_remove(c, 0);
     else c->gaps[0].first = (position + 1) & mask_of(c);
   }
@@ -576,7 +577,17 @@ static void judge_closed(seq_channel *c, seq_msg *m) {
     drop_duplicate(c, m);
     return;
   }
+
   g = gap_of(c, position);
+
+  /* Above the expected index of packet E a message is refused until the packet is started and a
+     duplicate after. A line R message needs a gap over E to count. */
+  if (packet_mode(c) && rel(c, position) == 0 && index > c->expected_index &&
+      (m->line != HFH_REF_SEQ_LINE_R || g >= 0)) {
+    if (c->expected_index == 0) refuse(c, m);
+    else drop_duplicate(c, m);
+    return;
+  }
   if (below_high(c, position) && g < 0 && !at_expected(c, position, index)) {
     /* the rest of a packet whose first messages are held */
     seq_node *before = index ? held_find(c, position, index - 1) : NULL;
@@ -748,7 +759,13 @@ static void count_stale(seq_channel *c, seq_msg *m) {
 static void run_close(seq_channel *c, seq_run *run) {
   seq_list *msgs = &run->msgs;
   if (msgs->n == 0) return;
-  if (!c->synced) {
+  if (!c->synced && msgs->v[0].kind == HFH_REF_SEQ_HEARTBEAT) {
+    /* hfh_seq judges a heartbeat that synchronizes again in a follow-up event, and a message of
+       the other port that moves E first makes it drop the heartbeat */
+    synchronize(c, &msgs->v[0]);
+    emit_heartbeat(c, &msgs->v[0], 1);
+    c->heartbeat_done = 2;
+  } else if (!c->synced) {
     synchronize(c, &msgs->v[0]);
     for (int k = 0; k < msgs->n; k++) judge_any_closed(c, &msgs->v[k]);
   } else if (same_session(&c->current, &msgs->v[0])) {
@@ -811,14 +828,25 @@ static int continues_run(const seq_channel *c, const seq_run *run, const seq_msg
 static void judge_live(seq_channel *c, seq_run *run, seq_msg *m) {
   uint64_t position = m->position & mask_of(c);
   int index = key_index(c, m);
-  if (m->line != HFH_REF_SEQ_LINE_R && !below_expected(c, position, index) &&
-      !at_expected(c, position, index) && !below_high(c, position) && gap_of(c, position) < 0) {
+
+  /* a message at E discards the port's run, whose positions all lie below it */
+  if (at_expected(c, position, index) && run->open && run->channel == (int)(c - seq_channels)) {
+    for (int k = 0; k < run->msgs.n; k++) drop_duplicate(c, &run->msgs.v[k]);
+    list_clear(&run->msgs);
+    run->refused = 0;
+  }
+
+  if (m->line != HFH_REF_SEQ_LINE_R && rel(c, position) != 0 &&
+      !below_expected(c, position, index) && !below_high(c, position) &&
+      gap_of(c, position) < 0) {
     provisional(c, run, m);
     return;
   }
 
-  /* a run stays provisional when the other line moved H past it or opened a gap over it */
-  if (continues_run(c, run, m) && rel(c, position) != 0 && !below_expected(c, position, index)) {
+  /* A run stays provisional when the other line moved H past it or opened a gap over it, and in
+     packet sequencing also when the other line delivered the start of its packet. */
+  if (continues_run(c, run, m) && !below_expected(c, position, index) &&
+      !at_expected(c, position, index)) {
     provisional(c, run, m);
     return;
   }

@@ -349,7 +349,8 @@ module tb_seq_judge #(
     bench.set_profile(1, 4, 1'b0, 1);
     bench.set_profile(2, 8, 1'b1, 1);
 
-    // the two packet sequencing rules fail on the design, so they run as a test of their own
+    // seq_packet_rules runs the cases of the two packet sequencing rules alone. The other cases
+    // sit in the else branch because this process runs on after $finish until it waits.
     if (PacketRulesOnly) begin
       case_index_ahead();
       case_part_delivered_run();
@@ -357,8 +358,12 @@ module tb_seq_judge #(
       bench.summary("seq_packet_rules");
       $display("TEST PASSED");
       $finish;
+    end else begin
+      run_judge();
     end
+  end
 
+  task automatic run_judge();
     case_order();
     case_fill();
     case_fifth_gap();
@@ -381,6 +386,6 @@ module tb_seq_judge #(
     bench.summary("seq_judge");
     $display("TEST PASSED");
     $finish;
-  end
+  endtask
 
 endmodule
