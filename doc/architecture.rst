@@ -401,7 +401,9 @@ index is refused while index 0 of packet E is still expected, whether or not a g
 packet E stays missing and is completed by the other line or recovered whole. Once packet E is
 partly delivered, a message with a higher index is a duplicate, because the packet is then completed
 by index from the expected message on. A message that continues its port's provisional run is the
-exception (`Packet close`_). The head gap keeps covering E while packet E is partly delivered, so a lost head gap is
+exception (`Packet close`_). A line R message of packet E is compared with the expected index in the
+same way while a gap covers E, so a server that resends a partly delivered packet from message 0
+delivers only the messages from the expected index on. The head gap keeps covering E while packet E is partly delivered, so a lost head gap is
 reported only when the packet is complete. A gap that opens at E in that time, for a run at E + 1,
 only gives that run a slot and is not counted in GAPS. A packet inside a gap is held from its message
 0 as a provisional run and commits into the gap when it closes, except that a one-message packet is

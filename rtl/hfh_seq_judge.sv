@@ -144,7 +144,8 @@ module hfh_seq_judge
 
   // the judgment of a message of the current session that does not continue a run
   always_comb begin
-    if (packet_mode_i && message.line != LINE_R) begin
+    // a line R message at E is compared with the expected index like a port's message
+    if (packet_mode_i && (message.line != LINE_R || region == REGION_AT_E)) begin
       judge = packet_action;
     end else begin
       case (region)

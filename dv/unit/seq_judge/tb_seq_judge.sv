@@ -258,6 +258,25 @@ module tb_seq_judge #(
     bench.own_counters[Ch][RefDupA] = 1;
   endtask
 
+  // Packet sequencing, line B delivers messages 0 and 1 of packet 2 and breaks off, and the
+  // server resends packet 2 from message 0 on line R. Messages 0 and 1 are duplicates there, and
+  // messages 2 and 3 complete the packet and drain packet 3 behind the gap.
+  task automatic case_recovery_resend();
+    localparam int Ch = 14;
+    if (bench.skipped("recovery resend")) return;
+    $display("case recovery resend");
+    enable(Ch, 2, RefAb, 200);
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    void'(send(20, 0, Ch, LineA, 3, 1));
+    void'(send(60, 1, Ch, LineB, 2, 4, 24, 2));
+    bench.run_phase();
+    bench.begin_phase();
+    for (int k = 0; k < 4; k++)
+      void'(bench.add_recovery(10 * k, Ch, KIND_MESSAGE, SessionOne, 2, k, 24, k == 3));
+    bench.run_phase();
+  endtask
+
   // random A/B feeds with skew, loss and different packet boundaries on both lines
   typedef struct {
     int at;
@@ -373,6 +392,7 @@ module tb_seq_judge #(
     case_provisional_limit();
     case_long_short();
     case_aligned_burst();
+    case_recovery_resend();
     bench.check_all();
 
     bench.beat_stall_percent = 10;
