@@ -277,6 +277,84 @@ module tb_seq_judge #(
     bench.run_phase();
   endtask
 
+  // A snapshot up to 11 while gap [5, 9] waits with run 10..14 behind it. The cut at 12 closes
+  // the gap and drains the run from 12, and the cut ends there, so the next packet at 15 is
+  // delivered at once.
+  task automatic case_snapshot_cut();
+    localparam int Ch = 12;
+    longint tag_a;
+    longint tag_c;
+    if (bench.skipped("snapshot cut")) return;
+    $display("case snapshot cut");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 0, RefAb, 200);
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 4));
+    expect_item(Ch, RefSession, 3, 1);
+    for (int k = 0; k < 4; k++) expect_item(Ch, RefMessage, LineA, 1 + k, k, tag_a + k);
+    tag_a = bench.next_tag;
+    void'(send(60, 0, Ch, LineA, 10, 5));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(bench.add_recovery(0, Ch, KIND_SNAP_BEGIN, SessionOne, 11));
+    void'(bench.add_recovery(10, Ch, KIND_SNAP_MESSAGE, SessionOne, 8));
+    void'(bench.add_recovery(20, Ch, KIND_SNAP_MESSAGE, SessionOne, 11));
+    void'(bench.add_recovery(40, Ch, KIND_SNAP_END, SessionOne, 11));
+    expect_item(Ch, int'(KIND_SNAP_BEGIN), 0, 5);
+    expect_item(Ch, int'(KIND_SNAP_MESSAGE), 0, 8);
+    expect_item(Ch, int'(KIND_SNAP_MESSAGE), 0, 11);
+    expect_item(Ch, int'(KIND_SNAP_END), 0, 11);
+    for (int k = 2; k < 5; k++) expect_item(Ch, RefMessage, LineA, 10 + k, k, tag_a + k);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_c = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 15, 2));
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineA, 15 + k, k, tag_c + k);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages]  = 11;
+    bench.own_counters[Ch][RefRecovered] = 2;
+    bench.own_counters[Ch][RefGaps]      = 1;
+  endtask
+
+  // Packet sequencing, line A's packet 3 lies in gap [2, 3] and skips message 2, so its run of
+  // messages 0 and 1 closes without the end of the packet and is refused with the message that
+  // skipped. Line B then delivers packets 2 and 3, and packet 4 drains behind them.
+  task automatic case_gap_close_part();
+    localparam int Ch = 13;
+    longint tag_s;
+    longint tag_a;
+    longint tag_b;
+    if (bench.skipped("gap close part")) return;
+    $display("case gap close part");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 200);
+    bench.begin_phase();
+    tag_s = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
+    tag_a = bench.next_tag;
+    void'(send(20, 0, Ch, LineA, 4, 2));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(bench.add_indices(0, 0, Ch, LineA, SessionOne, 3, '{0, 1, 3}));
+    bench.run_phase();
+    bench.begin_phase();
+    tag_b = bench.next_tag;
+    void'(send(0, 1, Ch, LineB, 2, 1));
+    void'(send(20, 1, Ch, LineB, 3, 2));
+    expect_item(Ch, RefMessage, LineB, 2, 0, tag_b);
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineB, 3, k, tag_b + 1 + k);
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineA, 4, k, tag_a + k);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 6;
+    bench.own_counters[Ch][RefRefused]  = 3;
+    bench.own_counters[Ch][RefGaps]     = 1;
+  endtask
+
   // random A/B feeds with skew, loss and different packet boundaries on both lines
   typedef struct {
     int at;
@@ -393,6 +471,8 @@ module tb_seq_judge #(
     case_long_short();
     case_aligned_burst();
     case_recovery_resend();
+    case_snapshot_cut();
+    case_gap_close_part();
     bench.check_all();
 
     bench.beat_stall_percent = 10;
