@@ -180,6 +180,8 @@ module hfh_seq_classify
   assign piece.effect[1] = effect[1];
 
   hfh_seq_judge u_judge (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
       .valid_i       (valid_i),
       .event_i       (event_i),
       .state_i       (st),
@@ -506,10 +508,6 @@ module hfh_seq_classify
       valid_i && job_valid_o
       && job_o.item.kind inside {KIND_SNAP_BEGIN, KIND_SNAP_END, KIND_SESSION, KIND_GAP}
       |-> !job_o.item.first_in_packet && !job_o.item.last_in_packet);
-
-  close_has_run_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i && event_i.kind == EV_CLOSE |-> run_i.count != '0 || run_i.heartbeat);
 `endif
 
 endmodule

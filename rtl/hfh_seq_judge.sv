@@ -2,6 +2,11 @@ module hfh_seq_judge
   import hfh_pkg::*;
   import hfh_seq_pkg::*;
 (
+    input  logic                                     clk_i,
+    // assertions are disabled in reset, which Verilator counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                     rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     // each outcome reads only some fields of the state, event and settings
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                     valid_i,
@@ -207,5 +212,11 @@ module hfh_seq_judge
     judge_o.close_below   = close_below;
     judge_o.close_after   = close_after;
   end
+
+`ifndef SYNTHESIS
+  close_has_run_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && event_i.kind == EV_CLOSE |-> run_i.count != '0 || run_i.heartbeat);
+`endif
 
 endmodule
