@@ -1,17 +1,24 @@
 [tasks]
 pool
+links
 
 [options]
 mode bmc
-depth 7
+pool: depth 7
+links: depth 12
 
 [engines]
-smtbmc yices
+pool: smtbmc yices
+links: abc bmc3
 
 [script]
-read_slang --top hfh_buf_formal hfh_pkg.sv hfh_ram_1r1w.sv hfh_ram_sp.sv hfh_buf_bank.sv hfh_buf_quota.sv hfh_buf.sv hfh_buf_check.sv hfh_buf_bind.sv hfh_buf_formal.sv
-prep -flatten -top hfh_buf_formal
+pool: read_slang --top hfh_buf_formal hfh_pkg.sv hfh_ram_1r1w.sv hfh_ram_sp.sv hfh_buf_bank.sv hfh_buf_quota.sv hfh_buf.sv hfh_buf_check.sv hfh_buf_bind.sv hfh_buf_formal.sv
+links: read_slang --top hfh_buf_link_formal hfh_pkg.sv hfh_ram_1r1w.sv hfh_ram_sp.sv hfh_buf_bank.sv hfh_buf_quota.sv hfh_buf.sv hfh_buf_link_check.sv hfh_buf_link_formal.sv
+pool: prep -flatten -top hfh_buf_formal
+links: prep -flatten -top hfh_buf_link_formal
 cutpoint c:*u_cells*
+links: cutpoint c:*u_quota*
+links: memory_map
 async2sync
 
 [files]
@@ -23,4 +30,6 @@ async2sync
 ../../rtl/hfh_buf.sv
 hfh_buf_check.sv
 hfh_buf_bind.sv
+hfh_buf_link_check.sv
+hfh_buf_link_formal.sv
 hfh_buf_formal.sv

@@ -7,3 +7,5 @@ rtl/hfh_buf.sv
 dv/formal/hfh_buf_check.sv
 dv/formal/hfh_buf_bind.sv
 dv/unit/buf/tb_buf.sv
+dv/formal/hfh_buf_link_check.sv
+dv/formal/hfh_buf_props.sv
