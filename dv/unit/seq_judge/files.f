@@ -16,3 +16,5 @@ dv/unit/seq_common/hfh_tb_seq_neighbour.sv
 dv/unit/seq_common/hfh_tb_seq_bench.sv
 dv/unit/seq_judge/tb_seq_judge.sv
 dv/ref/hfh_ref_seq.c
+dv/formal/hfh_seq_check.sv
+dv/formal/hfh_seq_props.sv
