@@ -15,3 +15,5 @@ dv/unit/ring/hfh_ref_ring_pkg.sv
 dv/unit/ring/hfh_tb_host_pkg.sv
 dv/unit/ring/tb_ring.sv
 dv/ref/hfh_ref_ring.c
+dv/formal/hfh_ring_check.sv
+dv/formal/hfh_ring_props.sv
