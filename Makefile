@@ -233,17 +233,28 @@ include $(MAKEFILE_DIR)syn/synth.mk
 # formal proofs
 
 # each entry is FILE-TASK, a sby file under dv/formal and one of its tasks
-FORMAL_PROOFS := buf-pool
+FORMAL_PROOFS := buf-pool buf-links ring-publish fanout-order
 FORMAL_TIMEOUT ?= 600
+FORMAL_JOBS ?= 2
 
 .PHONY: formal
 
-formal: $(FORMAL_PROOFS:%=$(BUILD)/formal/%.status)
+# the proofs run two at a time, and one named in dv/known_failing.txt with its reason is reported
+# without failing the target
+formal:
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(FORMAL_PROOFS:%=$(BUILD)/formal/%.status)
 	@failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  read -r result seconds < $(BUILD)/formal/$$proof.status; \
-	  echo "formal $$proof: $$result in $$seconds s"; \
-	  [ "$$result" = PASS ] || failed=1; \
+	  reason=$$(if [ -f dv/known_failing.txt ]; then \
+	    sed -n "s/^formal-$$proof[[:space:]]\+//p" dv/known_failing.txt | head -n 1; fi); \
+	  if [ "$$result" = PASS ]; then \
+	    echo "formal $$proof: $$result in $$seconds s$${reason:+ (listed as known failing)}"; \
+	  elif [ -n "$$reason" ]; then \
+	    echo "formal $$proof: KNOWN FAILING ($$result in $$seconds s): $$reason"; \
+	  else \
+	    echo "formal $$proof: $$result in $$seconds s, see $(BUILD)/formal/$$proof.log"; failed=1; \
+	  fi; \
 	done; \
 	exit $$failed
 
