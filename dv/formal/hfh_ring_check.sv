@@ -209,7 +209,7 @@ module hfh_ring_check #(
         publishes_q[r]   <= '0;
       end
     end else begin
-      aw_entry_t                  queue       [Depth];
+      aw_entry_t                  queue       [   Depth];
       logic      [    CountW-1:0] queue_count;
       logic      [RingIndexW-1:0] ring;
       logic      [    CountW-1:0] outstanding;
@@ -218,7 +218,12 @@ module hfh_ring_check #(
       logic      [          15:0] end_byte;
       logic      [          31:0] pointer;
       logic      [          31:0] count_word;
+      // a response and an address handshake of one ring can fall in one cycle
+      logic      [    CountW-1:0] data_count  [NumRings];
+      logic      [    CountW-1:0] kind_count  [NumRings];
 
+      data_count  = data_count_q;
+      kind_count  = kind_count_q;
       queue       = aw_queue_q;
       queue_count = aw_count_q;
       outstanding = outstanding_q;
@@ -230,11 +235,11 @@ module hfh_ring_check #(
         if (stale_q[ring] != '0) begin
           stale_q[ring] <= stale_q[ring] - 1'b1;
         end else if (kind_count_q[ring] != '0) begin
-          kind_head_q[ring]  <= kind_head_q[ring] + 1'b1;
-          kind_count_q[ring] <= kind_count_q[ring] - 1'b1;
+          kind_head_q[ring] <= kind_head_q[ring] + 1'b1;
+          kind_count[ring] = kind_count[ring] - 1'b1;
           if (!kind_q[ring][kind_head_q[ring]]) begin
-            data_head_q[ring]  <= data_head_q[ring] + 1'b1;
-            data_count_q[ring] <= data_count_q[ring] - 1'b1;
+            data_head_q[ring] <= data_head_q[ring] + 1'b1;
+            data_count[ring] = data_count[ring] - 1'b1;
             if (m_axi_i.b.resp[1] && !error_seen_q[ring]) begin
               error_seen_q[ring] <= 1'b1;
               error_start_q[ring] <= data_q[ring][data_head_q[ring]].filled ?
@@ -254,10 +259,10 @@ module hfh_ring_check #(
           ) == RingIndexW'(r));
           data_head_q[r] <= '0;
           data_tail_q[r] <= '0;
-          data_count_q[r] <= '0;
+          data_count[r] = '0;
           kind_head_q[r] <= '0;
           kind_tail_q[r] <= '0;
-          kind_count_q[r] <= '0;
+          kind_count[r] = '0;
           issued_q[r] <= '0;
           error_seen_q[r] <= 1'b0;
           published_q[r] <= '0;
@@ -274,11 +279,11 @@ module hfh_ring_check #(
         kind_q[ring][kind_tail_q[ring]] <=
             m_axi_o.aw.addr[63:6] == ring_cfg_i[ring].writeback[63:6];
         kind_tail_q[ring] <= kind_tail_q[ring] + 1'b1;
-        kind_count_q[ring] <= kind_count_q[ring] + 1'b1;
+        kind_count[ring] = kind_count[ring] + 1'b1;
         if (m_axi_o.aw.addr[63:6] != ring_cfg_i[ring].writeback[63:6]) begin
           data_q[ring][data_tail_q[ring]] <= '{filled: 1'b0, start: '0};
           data_tail_q[ring] <= data_tail_q[ring] + 1'b1;
-          data_count_q[ring] <= data_count_q[ring] + 1'b1;
+          data_count[ring] = data_count[ring] + 1'b1;
         end
       end
 
@@ -316,6 +321,8 @@ module hfh_ring_check #(
         count_word_q  <= count_word;
       end
 
+      data_count_q  <= data_count;
+      kind_count_q  <= kind_count;
       aw_queue_q    <= queue;
       aw_count_q    <= queue_count;
       outstanding_q <= outstanding;
