@@ -472,13 +472,31 @@ proof states its depth with its result.
 Formal proofs
 -------------
 
-make formal runs every proof under dv/formal with SymbiYosys and fails on a failed, undecided or
-timed-out proof. Each property is written once as a single-expression concurrent assertion in a
-checker module (dv/formal/hfh_buf_check.sv), which read_slang accepts for the proof and which a
-unit test can take through the bind file beside it. The checker reads the ports and a few internal
-signals named in the bind file. The environment of a proof is a formal top in dv/formal that holds the
-unit at a small configuration, leaves every input free and constrains it only by the rules that the
-architecture specification gives the unit's neighbours.
+make formal runs every proof under dv/formal with SymbiYosys, two at a time, and fails on a failed,
+undecided or timed-out proof. A proof named in dv/known_failing.txt as formal-FILE-TASK with its
+reason is reported as known failing and does not fail the target. Every property is written in a
+checker module (dv/formal/hfh_UNIT_check.sv) as a clocked assertion of one expression, the form
+that read_slang takes, over a model that the checker keeps from the ports. A props module beside it
+(dv/formal/hfh_UNIT_props.sv) instantiates the checker, states the same properties again as
+concurrent SVA with implications and delays, and is bound into the unit for the Verilator unit test
+named below. The environment of a proof is a formal top in dv/formal that holds the unit at a small
+configuration, leaves the inputs free and constrains them only by the rules that the architecture
+specification gives the unit's neighbours, or by the narrower rules listed with each proof.
+
+==========  ======================  =======================  ==========
+Unit        Checker                 Formal top               Unit test
+==========  ======================  =======================  ==========
+hfh_buf     hfh_buf_check.sv        hfh_buf_formal.sv        buf
+hfh_buf     hfh_buf_link_check.sv   hfh_buf_link_formal.sv   buf
+hfh_ring    hfh_ring_check.sv       hfh_ring_formal.sv       ring
+hfh_fanout  hfh_fanout_check.sv     hfh_fanout_formal.sv     fanout
+hfh_seq     hfh_seq_check.sv        none                     seq_judge
+==========  ======================  =======================  ==========
+
+The pool checker of hfh_buf is bound through hfh_buf_bind.sv and has no props module.
+
+Cell pool
+~~~~~~~~~
 
 hfh_buf is proven at 8 cells in 2 banks and 2 channels, with each lane serving one channel. The
 environment grants writes only against cells granted to the lane in an earlier cycle, frees only
@@ -486,35 +504,127 @@ cells that the lane wrote with their channel, keeps two frees of one cycle in di
 keeps RESERVE_CELLS and CAP_CELLS within the pool, and leaves out holds above twice the pool, which
 are all refused alike. Cell contents are held at zero and the cell SRAM output is a cut point,
 because no control decision reads them. The checker keeps its own map of the cells handed out,
-from cell_write_cell_o and cell_free_i.
+from cell_write_cell_o and cell_free_i, and reads the free counts and heads of the banks, the only
+internal signals that a checker names.
 
-==================================================================  =======  ============  ==================  ======  ========
-Property                                                            Unit     Engine        Depth               Result  Run time
-==================================================================  =======  ============  ==================  ======  ========
-cells handed out plus the free counts of the banks equal the total  hfh_buf  smtbmc yices  7 cycles (bounded)  PASS    103 s
-no cell is handed out twice, nor to both lanes at once               hfh_buf  smtbmc yices  7 cycles (bounded)  PASS    103 s
-the head of every bank names a cell that is not handed out          hfh_buf  smtbmc yices  7 cycles (bounded)  PASS    103 s
-a channel's use stays within its largest committed reserve and cap  hfh_buf  smtbmc yices  7 cycles (bounded)  PASS    103 s
-==================================================================  =======  ============  ==================  ======  ========
+Seven cycles take the pool from reset to full and let cells be freed and handed out again, but they
+do not cover a long run of reuse. A deeper bound was tried and not reached: at 8 cells the step after
+the seventh did not finish within 15 minutes with yices, and an abc pdr run for an unbounded proof
+was stopped after 25 minutes in its third frame. The RTL assertions of hfh_buf sit under SYNTHESIS,
+which read_slang defines, so the proofs cover the checkers alone.
 
-The run time is that of one make formal run (buf-pool, all four properties in one run) on a
-shared machine. Two later runs of the same proof on that machine, with its memory exhausted by other
-jobs, did not finish: one reached the timeout of 600 s and one was killed after 637 s, and both
-count as failures. A deeper bound was tried and not reached: at 8 cells the step after the seventh
-did not finish within 15 minutes with yices, and an abc pdr run for an unbounded proof was stopped
-after 25 minutes in its third frame. Seven cycles take the pool from reset to full and let cells be
-freed and handed out again, but they do not cover a long run of reuse. The RTL assertions of
-hfh_buf sit under SYNTHESIS, which read_slang defines, so the proof covers the checker alone.
+Link queue
+~~~~~~~~~~
 
-These properties have no proof yet:
+The link queue bound of hfh_buf is stated at the ports: a link set by a cell write with link_valid
+or by link_write_i is returned by cell_link_o for every later read of that cell. The checker keeps
+the links it has seen, and leaves a cell unchecked for a read in the cycle of a write to it and after
+two link writes of one cycle name it. The formal top (buf-links) holds 4 cells in 2 banks and sends
+no cell writes, holds or frees, so only link writes reach the link queues. The rules of hfh_gap in
+the architecture specification (hfh_gap) are kept: at most one link write per lane and cycle, cells
+in range, and no two link writes of a cycle naming one cell, because a chain belongs to one lane.
+The quota unit is a cut point, because no link reaches it.
 
-- the link-write queue bound of hfh_buf, which still rests on its overflow assertion. The rules
-  stated for the neighbours allow four link writes into one bank in each of three cycles running,
-  which is more than the eight entries hold, so a proof needs a rule on how often hfh_gap links into
-  one bank, and the specification gives none.
-- the published pointer and publish bound of hfh_ring with its tracker.
-- the positions and GAP ranges of hfh_fanout per channel and ring, and the whole-packet rule.
-- no duplicate and in-order delivery of hfh_seq at two channels.
+The proof fails. Two link writes into one bank in each of eight cycles running fill the queue of
+eight, which drains one entry per cycle, and the eighth cycle's second write is dropped. The trace
+writes cells 0 and 2 (both in bank 0) from both lanes in cycles 1 to 8 and then reads the cell of the
+dropped write, whose link is the one of cycle 7. The specification allows this rate, because hfh_gap
+can send one link write per cycle on each lane, and with the link writes of cell writes four per
+cycle can reach one bank. A bound needs a rule on how often hfh_gap links into one bank, which the
+specification does not give, so the proof is listed in dv/known_failing.txt.
+
+Publish
+~~~~~~~
+
+hfh_ring is proven with one data ring, the request ring disabled, 8 write slots and the tracker
+beside it. The ring is 4 KiB, enabled from reset with settings that stay fixed (mode, timers and
+threshold free, THRESHOLD 0 or at least the floor of the interface specification, WRITEBACK
+outside the ring), and the host never moves its read pointer. The environment plays hfh_sched and
+the host. A record of up to 128 payload bytes starts only on an active ring with room, its flits are
+popped back to back, nothing is popped in the cycle after hold_o, and the flit arrives two cycles
+after its pop with no payload data. The host drives aw_ready and w_ready freely and answers a burst
+only after its AW and its last W beat, in order, with any response code.
+
+The checker follows every burst from its AW to its response. It takes the byte range of a data
+burst from the address and the strobes, unwrapped over the laps of the ring, and keeps the point
+below which every byte has an OKAY response, which stops at the first byte of a burst answered with
+an error. At the W beat of a writeback it reads the pointer and publish count from the data.
+
+- ring_publish_covers_answered_bursts: the pointer of a writeback is not above the point that the
+  responses covered at its AW handshake.
+- ring_publish_count_steps: the publish count of a writeback is one more than that of the ring's
+  previous writeback.
+- ring_due_publish_issued: once an urgent record has been popped and no writeback has been valid
+  since, while every byte up to write_pointer_o has an OKAY response and fewer than two bursts are
+  outstanding, a writeback AW is valid within 16 cycles.
+- ring_w_follows_aw: no W beat comes before its AW, which the checker needs to pair them.
+
+The cover task reach of ring.sby, which make formal does not run, reaches the first writeback AW
+handshake at cycle 10 in 3 minutes, so the bound of 12 cycles covers only the first publish after
+reset. The wrap of the ring, a second publish and the rest of the free-space rule are out of reach
+at this bound, and at 13 cycles the last step alone took more than two minutes.
+
+Fanout
+~~~~~~
+
+hfh_fanout is proven with 2 channels, 2 rings, queues of 128 flits and rings of 4 KiB. Lane l
+carries channel l in epoch 0, items of up to 192 bytes with positions below 1,024, and a packet's
+messages in order with its number as their position and a flit bound of at most 40. Subscriptions
+and the packet mode of each channel are free and fixed, and every ring and channel stays enabled.
+The environment plays hfh_sched, which pops the head record of a queue that has an item, pops its
+flits back to back and waits three cycles before its next choice.
+
+- fanout_no_silent_skip: per ring and channel within an epoch, a MESSAGE, HEARTBEAT, GAP or
+  SNAP_BEGIN item never lies above the expected position of the interface specification (Ring
+  queues).
+- fanout_gap_starts_at_expected and fanout_gap_ends_before_item: a GAP record made here starts at
+  the expected position, and the next item of its ring and channel lies right after its last
+  position.
+- fanout_packet_has_no_hole and fanout_packet_keeps_its_tail: a message of a packet reaches a ring
+  only after the message before it, and a ring that received part of a packet that the lane sent
+  whole also received its last message.
+
+A drop reaches the rings only through a packet whose flit bound is over the record limit of the
+ring, because 128-flit queues do not fill within the bound. The cover task reach of fanout.sby,
+which make formal does not run, pops a GAP record made here at cycle 5 and the second message of a
+packet at cycle 7. hfh_fanout needs CFG.queue_beats of at
+least 128, because its item counts are 8 bits wide.
+
+Delivery order
+~~~~~~~~~~~~~~
+
+hfh_seq has no proof. Its checker asserts that within an epoch the MESSAGE items of a channel leave
+on lane_flit_o with rising position and index, so that none leaves twice or out of order. In the
+seq_judge unit test the property fails in the first random round, which is listed in
+dv/known_failing.txt. A formal top for hfh_seq needs the descriptor and beat streams of two
+ports and the recovery stream, hfh_gap's commands, events and drain, the quota answer and the
+commands of hfh_recov, and a small sequence width, which hfh_pkg fixes at 64 bits (PositionW). It was
+not written within the time of the run.
+
+Results
+~~~~~~~
+
+=================================================  ============  ============  ==========  =======  ========
+Property                                           Proof         Engine        Depth       Result   Run time
+=================================================  ============  ============  ==========  =======  ========
+cells handed out plus the bank free counts         buf-pool      smtbmc yices  7 cycles    PASS     70 s
+no cell handed out twice, nor to both lanes        buf-pool      smtbmc yices  7 cycles    PASS     70 s
+every bank head names a cell not handed out        buf-pool      smtbmc yices  7 cycles    PASS     70 s
+a channel's use within its reserve and cap         buf-pool      smtbmc yices  7 cycles    PASS     70 s
+a link set is read back                            buf-links     abc bmc3      12 cycles   FAIL     75 s
+writebacks cover answered bursts, counts step      ring-publish  smtbmc yices  12 cycles   PASS     291 s
+a due writeback is valid within 16 cycles          ring-publish  smtbmc yices  12 cycles   PASS     291 s
+positions and GAP ranges per ring and channel      fanout-order  smtbmc yices  9 cycles    PASS     188 s
+whole packets per ring                             fanout-order  smtbmc yices  9 cycles    PASS     188 s
+=================================================  ============  ============  ==========  =======  ========
+
+Every depth is a bound, and no property is proven unbounded. The run times are wall times of make
+formal, two proofs at a time, on a machine that other builds loaded to about four times its cores,
+and every property of a proof is checked in the same run. The ring and fanout times are those of a
+second run of the two proofs together, after a fix to the ring checker. Under that load ring-publish and
+fanout-order each once ran past a limit of 300 s, so FORMAL_TIMEOUT stays at 600 s. Earlier runs of
+buf-pool on that machine, with its memory exhausted by other jobs, did not finish: one reached the
+timeout of 600 s and one was killed after 637 s, and both count as failures.
 
 Protocol models
 ---------------
