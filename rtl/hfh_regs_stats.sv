@@ -185,7 +185,24 @@ module hfh_regs_stats
   end
 
   // ring counters in flops
-  counter_t ring_count_q[Rings][RingCounterCount];
+  counter_t ring_count_q [Rings][RingCounterCount];
+
+  // records and bytes share one adder each, because a record is written to one ring at a time
+  counter_t records_next;
+  counter_t bytes_next;
+
+  always_comb begin
+    records_next = '0;
+    bytes_next   = '0;
+    for (int unsigned r = 0; r < Rings; r++) begin
+      if (ring_record_q[r]) begin
+        records_next = records_next | ring_count_q[r][CountRecords];
+        bytes_next   = bytes_next | ring_count_q[r][CountBytes];
+      end
+    end
+    records_next = records_next + 1'b1;
+    bytes_next   = bytes_next + CounterW'(ring_bytes_q);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,10 +213,9 @@ module hfh_regs_stats
       end
     end else begin
       for (int unsigned r = 0; r < Rings; r++) begin
-        ring_count_q[r][CountRecords] <= ring_count_q[r][CountRecords] +
-            CounterW'(ring_record_q[r]);
         if (ring_record_q[r]) begin
-          ring_count_q[r][CountBytes] <= ring_count_q[r][CountBytes] + CounterW'(ring_bytes_q);
+          ring_count_q[r][CountRecords] <= records_next;
+          ring_count_q[r][CountBytes]   <= bytes_next;
         end
         ring_count_q[r][CountDrops] <= ring_count_q[r][CountDrops] + CounterW'(ring_drops_q[r]);
         ring_count_q[r][CountPublishes] <= ring_count_q[r][CountPublishes] +
@@ -254,62 +270,55 @@ module hfh_regs_stats
       logic [      WordW-1:0] view_data;
       logic                   word_valid_q   [           Channels];
 
-      // add, with the two newer writes forwarded
+      // add, with the write of the previous add forwarded as its step
+      logic                   read_valid_q;
       logic                   add_valid_q;
       logic [ChannelSelW-1:0] add_channel_q;
       logic [      StepW-1:0] add_step_q     [ChannelCounterCount];
-      logic                   sum_valid_q;
-      logic [ChannelSelW-1:0] sum_channel_q;
-      logic [      WordW-1:0] sum_q;
-      logic                   last_valid_q;
-      logic [ChannelSelW-1:0] last_channel_q;
-      logic [      WordW-1:0] last_q;
+      logic                   prev_valid_q;
+      logic [ChannelSelW-1:0] prev_channel_q;
+      logic [      StepW-1:0] prev_step_q    [ChannelCounterCount];
+      logic                   forward;
       logic [      WordW-1:0] base;
+      logic [      WordW-1:0] sum;
+
+      // The RAM word read for this add misses only the write of the add one cycle ahead, so the
+      // step of that add is added again when both hit one channel.
+      assign forward = prev_valid_q && prev_channel_q == add_channel_q;
+      assign base = read_valid_q ? work_data : '0;
 
       always_comb begin
-        if (sum_valid_q && sum_channel_q == add_channel_q) begin
-          base = sum_q;
-        end else if (last_valid_q && last_channel_q == add_channel_q) begin
-          base = last_q;
-        end else if (word_valid_q[add_channel_q]) begin
-          base = work_data;
-        end else begin
-          base = '0;
+        for (int unsigned k = 0; k < ChannelCounterCount; k++) begin
+          sum[k*CounterW+:CounterW] = base[k*CounterW+:CounterW] + CounterW'(add_step_q[k]) +
+              (forward ? CounterW'(prev_step_q[k]) : '0);
         end
       end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          add_valid_q   <= 1'b0;
-          add_channel_q <= '0;
+          read_valid_q   <= 1'b0;
+          add_valid_q    <= 1'b0;
+          add_channel_q  <= '0;
+          prev_valid_q   <= 1'b0;
+          prev_channel_q <= '0;
           for (int unsigned k = 0; k < ChannelCounterCount; k++) begin
-            add_step_q[k] <= '0;
+            add_step_q[k]  <= '0;
+            prev_step_q[k] <= '0;
           end
-          sum_valid_q    <= 1'b0;
-          sum_channel_q  <= '0;
-          sum_q          <= '0;
-          last_valid_q   <= 1'b0;
-          last_channel_q <= '0;
-          last_q         <= '0;
           for (int unsigned c = 0; c < Channels; c++) begin
             word_valid_q[c] <= 1'b0;
           end
         end else begin
-          add_valid_q   <= event_valid_q;
-          add_channel_q <= event_channel_q;
-          add_step_q    <= event_step_q;
+          read_valid_q   <= word_valid_q[event_channel_q];
+          add_valid_q    <= event_valid_q;
+          add_channel_q  <= event_channel_q;
+          add_step_q     <= event_step_q;
 
-          sum_valid_q   <= add_valid_q;
-          sum_channel_q <= add_channel_q;
-          for (int unsigned k = 0; k < ChannelCounterCount; k++) begin
-            sum_q[k*CounterW+:CounterW] <= base[k*CounterW+:CounterW] + CounterW'(add_step_q[k]);
-          end
-
-          last_valid_q   <= sum_valid_q;
-          last_channel_q <= sum_channel_q;
-          last_q         <= sum_q;
-          if (sum_valid_q) begin
-            word_valid_q[sum_channel_q] <= 1'b1;
+          prev_valid_q   <= add_valid_q;
+          prev_channel_q <= add_channel_q;
+          prev_step_q    <= add_step_q;
+          if (add_valid_q) begin
+            word_valid_q[add_channel_q] <= 1'b1;
           end
         end
       end
@@ -319,9 +328,9 @@ module hfh_regs_stats
           .WIDTH(WordW)
       ) u_work (
           .clk_i       (clk_i),
-          .write_i     (sum_valid_q && rst_ni),
-          .write_addr_i(sum_channel_q),
-          .write_data_i(sum_q),
+          .write_i     (add_valid_q && rst_ni),
+          .write_addr_i(add_channel_q),
+          .write_data_i(sum),
           .read_i      (event_valid_q && rst_ni),
           .read_addr_i (event_channel_q),
           .read_data_o (work_data)
@@ -333,9 +342,9 @@ module hfh_regs_stats
           .WIDTH(WordW)
       ) u_view (
           .clk_i       (clk_i),
-          .write_i     (sum_valid_q && rst_ni),
-          .write_addr_i(sum_channel_q),
-          .write_data_i(sum_q),
+          .write_i     (add_valid_q && rst_ni),
+          .write_addr_i(add_channel_q),
+          .write_data_i(sum),
           .read_i      (channel_read && rst_ni),
           .read_addr_i (read_channel),
           .read_data_o (view_data)
