@@ -36,7 +36,6 @@ module hfh_regs_global
 );
 
   localparam int unsigned Rings = CFG.num_rings + 1;
-  localparam int unsigned RingSlotW = $clog2(Rings);
   localparam int unsigned Groups = (Rings + 3) / 4;
   localparam int unsigned PartW = 18;
   localparam int unsigned LimitW = 26;
@@ -54,21 +53,34 @@ module hfh_regs_global
   logic            [          9:0] write_beats_q;
 
   // ring registers
-  hfh_ring_cfg_t                   ring_q           [Rings];
-  logic            [         31:0] read_pointer_q   [Rings];
-  logic            [          1:0] ring_error_q     [Rings];
-  logic            [          1:0] ring_error_prev_q[Rings];
-  logic            [          1:0] ring_error_rise  [Rings];
+  hfh_ring_cfg_t                   ring_q            [Rings];
+  logic            [         31:0] read_pointer_q    [Rings];
+  logic            [          1:0] ring_error_q      [Rings];
+  logic            [          1:0] ring_error_prev_q [Rings];
+  logic            [          1:0] ring_error_rise   [Rings];
 
   logic                            global_access;
   logic                            ring_access;
-  logic            [RingSlotW-1:0] ring;
+  logic            [    Rings-1:0] ring_hit_q;
+  logic            [         31:0] read_pointer_data;
   logic            [         15:0] data16;
 
   assign global_access = access_i.block == BLOCK_GLOBAL;
   assign ring_access = access_i.block == BLOCK_RING && 32'(access_i.index) < Rings;
-  assign ring = ring_access ? RingSlotW'(access_i.index) : '0;
   assign data16 = access_i.data[15:0];
+
+  // The addressed ring is decoded one cycle after the access, and its settings are selected and
+  // checked in the cycles after that, because the compare and the wide ring mux do not fit into
+  // one cycle. The access is held for longer than these stages take.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_hit_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < Rings; r++) begin
+        ring_hit_q[r] <= ring_access && 32'(access_i.index) == r;
+      end
+    end
+  end
 
   logic write_global;
   logic write_ring;
@@ -158,7 +170,7 @@ module hfh_regs_global
         ring_q[r].writeback[2:0] <= '0;
         ring_q[r].write_bursts <= '0;
         ring_q[r].write_beats <= '0;
-        if (write_ring && ring == RingSlotW'(r)) begin
+        if (write_ring && ring_hit_q[r]) begin
           case (access_i.offset)
             RingControl: begin
               ring_q[r].enable     <= access_i.data[0];
@@ -179,8 +191,7 @@ module hfh_regs_global
             RingWritebackLo:  ring_q[r].writeback[31:3] <= access_i.data[31:3];
             RingWritebackHi:  ring_q[r].writeback[63:32] <= access_i.data;
             RingReadPointer: begin
-              read_pointer_q[r] <= access_i.data & ~32'd7 &
-                  32'((33'd1 << ring_q[r].size_log2) - 33'd1);
+              read_pointer_q[r] <= read_pointer_data;
             end
             RingIrqStatus:    irq_clear_o[r] <= access_i.data[0];
             RingErrorStatus:  ring_error_q[r] <= ring_error_q[r] & ~access_i.data[1:0];
@@ -192,7 +203,7 @@ module hfh_regs_global
         if (ring_error_rise[r] != 2'b00) begin
           ring_q[r].enable <= 1'b0;
           ring_error_q[r]  <= ring_error_q[r] | ring_error_rise[r];
-          if (write_ring && ring == RingSlotW'(r) && access_i.offset == RingErrorStatus) begin
+          if (write_ring && ring_hit_q[r] && access_i.offset == RingErrorStatus) begin
             ring_error_q[r] <= (ring_error_q[r] & ~access_i.data[1:0]) | ring_error_rise[r];
           end
         end
@@ -268,21 +279,14 @@ module hfh_regs_global
     end
   end
 
-  // checks, stage 1
-  hfh_regs_cause_t              cause_q;
-  logic                         rate_check_q;
-  logic            [RateSumW:0] rate_candidate_q;
-  logic            [LimitW-1:0] rate_limit_q;
-  logic                         ring_busy;
-
-  // the selected ring, chosen by compare because the slot count is not a power of two
-  hfh_ring_cfg_t                ring_sel;
-  logic            [      31:0] read_pointer_sel;
-  logic            [      31:0] write_pointer_sel;
-  logic            [      31:0] published_sel;
-  logic                         irq_status_sel;
-  logic            [       1:0] ring_error_sel;
-  logic                         active_sel;
+  // the selected ring, an AND-OR over the decoded ring because the slot count is not a power of two
+  hfh_ring_cfg_t        ring_sel;
+  logic          [31:0] read_pointer_sel;
+  logic          [31:0] write_pointer_sel;
+  logic          [31:0] published_sel;
+  logic                 irq_status_sel;
+  logic          [ 1:0] ring_error_sel;
+  logic                 active_sel;
 
   always_comb begin
     ring_sel          = '0;
@@ -293,19 +297,61 @@ module hfh_regs_global
     ring_error_sel    = '0;
     active_sel        = 1'b0;
     for (int unsigned r = 0; r < Rings; r++) begin
-      if (ring == RingSlotW'(r)) begin
-        ring_sel          = ring_q[r];
-        read_pointer_sel  = read_pointer_q[r];
-        write_pointer_sel = write_pointer_i[r];
-        published_sel     = published_pointer_i[r];
-        irq_status_sel    = irq_status_i[r];
-        ring_error_sel    = ring_error_q[r];
-        active_sel        = ring_active_i[r];
+      if (ring_hit_q[r]) begin
+        ring_sel          = ring_sel | ring_q[r];
+        read_pointer_sel  = read_pointer_sel | read_pointer_q[r];
+        write_pointer_sel = write_pointer_sel | write_pointer_i[r];
+        published_sel     = published_sel | published_pointer_i[r];
+        irq_status_sel    = irq_status_sel | irq_status_i[r];
+        ring_error_sel    = ring_error_sel | ring_error_q[r];
+        active_sel        = active_sel | ring_active_i[r];
       end
     end
   end
 
-  assign ring_busy = ring_sel.enable || active_sel;
+  // the write limits are read from the global block, so their fields stay unread here
+  /* verilator lint_off UNUSEDSIGNAL */
+  hfh_ring_cfg_t        ring_sel_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [31:0] read_pointer_sel_q;
+  logic          [31:0] write_pointer_sel_q;
+  logic          [31:0] published_sel_q;
+  logic                 irq_status_sel_q;
+  logic          [ 1:0] ring_error_sel_q;
+  logic                 active_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_sel_q          <= '0;
+      read_pointer_sel_q  <= '0;
+      write_pointer_sel_q <= '0;
+      published_sel_q     <= '0;
+      irq_status_sel_q    <= 1'b0;
+      ring_error_sel_q    <= '0;
+      active_sel_q        <= 1'b0;
+    end else begin
+      ring_sel_q          <= ring_sel;
+      read_pointer_sel_q  <= read_pointer_sel;
+      write_pointer_sel_q <= write_pointer_sel;
+      published_sel_q     <= published_sel;
+      irq_status_sel_q    <= irq_status_sel;
+      ring_error_sel_q    <= ring_error_sel;
+      active_sel_q        <= active_sel;
+    end
+  end
+
+  // a written READ_POINTER is masked with the size of the addressed ring
+  assign read_pointer_data = access_i.data & ~32'd7 & 32'((33'd1 << ring_sel_q.size_log2) - 33'd1);
+
+  // checks, stage 1
+  logic ring_busy;
+
+  assign ring_busy = ring_sel_q.enable || active_sel_q;
+
+  hfh_regs_cause_t              cause_q;
+  logic                         rate_check_q;
+  logic            [RateSumW:0] rate_candidate_q;
+  logic            [LimitW-1:0] rate_limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,13 +387,13 @@ module hfh_regs_global
       if (access_i.write && ring_access) begin
         case (access_i.offset)
           RingControl: begin
-            if (access_i.data[0] && !ring_sel.enable) begin
-              cause_q[ErrBusy] <= active_sel;
+            if (access_i.data[0] && !ring_sel_q.enable) begin
+              cause_q[ErrBusy] <= active_sel_q;
               rate_check_q <= 1'b1;
               rate_candidate_q <= (RateSumW + 1)'(rate_sum_q) +
-                  (RateSumW + 1)'(ring_sel.min_rate) + (RateSumW + 1)'(urgent_rate_q);
+                  (RateSumW + 1)'(ring_sel_q.min_rate) + (RateSumW + 1)'(urgent_rate_q);
             end
-            cause_q[ErrRingState] <= ring_busy && access_i.data[1] != ring_sel.mode;
+            cause_q[ErrRingState] <= ring_busy && access_i.data[1] != ring_sel_q.mode;
           end
           RingBaseLo, RingBaseHi, RingWritebackLo, RingWritebackHi: begin
             cause_q[ErrRingState] <= ring_busy;
@@ -356,21 +402,21 @@ module hfh_regs_global
             cause_q[ErrRingState] <= ring_busy;
             cause_q[ErrValue] <= access_i.data[4:0] < SizeLog2Min ||
                 access_i.data[4:0] > SizeLog2Max || access_i.data[31:5] != '0 ||
-                (ring_sel.threshold != '0 && ring_sel.threshold < threshold_floor(
+                (ring_sel_q.threshold != '0 && ring_sel_q.threshold < threshold_floor(
                 access_i.data[4:0]
             ));
           end
           RingMinRate: begin
-            if (ring_sel.enable) begin
+            if (ring_sel_q.enable) begin
               rate_check_q <= 1'b1;
               rate_candidate_q <= (RateSumW + 1)'(rate_sum_q) -
-                  (RateSumW + 1)'(ring_sel.min_rate) + (RateSumW + 1)'(data16);
+                  (RateSumW + 1)'(ring_sel_q.min_rate) + (RateSumW + 1)'(data16);
             end
           end
-          RingReadPointer: cause_q[ErrRingState] <= !ring_sel.enable;
+          RingReadPointer: cause_q[ErrRingState] <= !ring_sel_q.enable;
           RingThreshold: begin
             cause_q[ErrValue] <= access_i.data != '0 &&
-                access_i.data < threshold_floor(ring_sel.size_log2);
+                access_i.data < threshold_floor(ring_sel_q.size_log2);
           end
           default: ;
         endcase
@@ -390,37 +436,13 @@ module hfh_regs_global
   end
 
   // read data, ring fields first, then the register
-  // the write limits are read from the global block, so their fields stay unread here
-  /* verilator lint_off UNUSEDSIGNAL */
-  hfh_ring_cfg_t        read_ring_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic          [31:0] read_pointer_sel_q;
-  logic          [31:0] write_pointer_sel_q;
-  logic          [31:0] published_sel_q;
-  logic                 irq_status_sel_q;
-  logic          [ 1:0] ring_error_sel_q;
-  logic                 active_sel_q;
-  logic          [31:0] global_word_q;
+  logic [31:0] global_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_ring_q         <= '0;
-      read_pointer_sel_q  <= '0;
-      write_pointer_sel_q <= '0;
-      published_sel_q     <= '0;
-      irq_status_sel_q    <= 1'b0;
-      ring_error_sel_q    <= '0;
-      active_sel_q        <= 1'b0;
-      global_word_q       <= '0;
+      global_word_q <= '0;
     end else begin
-      read_ring_q         <= ring_sel;
-      read_pointer_sel_q  <= read_pointer_sel;
-      write_pointer_sel_q <= write_pointer_sel;
-      published_sel_q     <= published_sel;
-      irq_status_sel_q    <= irq_status_sel;
-      ring_error_sel_q    <= ring_error_sel;
-      active_sel_q        <= active_sel;
-      global_word_q       <= '0;
+      global_word_q <= '0;
       case (access_i.offset)
         GlobalId:             global_word_q <= BlockId;
         GlobalConfig: begin
@@ -458,19 +480,19 @@ module hfh_regs_global
       end else if (ring_access) begin
         case (access_i.offset)
           RingControl: begin
-            read_data_o[2:0] <= {read_ring_q.irq_enable, read_ring_q.mode, read_ring_q.enable};
+            read_data_o[2:0] <= {ring_sel_q.irq_enable, ring_sel_q.mode, ring_sel_q.enable};
           end
           RingStatus:           read_data_o[0] <= active_sel_q;
-          RingBaseLo:           read_data_o[31:12] <= read_ring_q.base[31:12];
-          RingBaseHi:           read_data_o <= read_ring_q.base[63:32];
-          RingSizeLog2:         read_data_o[4:0] <= read_ring_q.size_log2;
-          RingWeight:           read_data_o[3:0] <= read_ring_q.weight;
-          RingMinRate:          read_data_o[15:0] <= read_ring_q.min_rate;
-          RingPublishTimer:     read_data_o[15:0] <= read_ring_q.publish_timer;
-          RingCombineTimer:     read_data_o[15:0] <= read_ring_q.combine_timer;
-          RingThreshold:        read_data_o <= read_ring_q.threshold;
-          RingWritebackLo:      read_data_o[31:3] <= read_ring_q.writeback[31:3];
-          RingWritebackHi:      read_data_o <= read_ring_q.writeback[63:32];
+          RingBaseLo:           read_data_o[31:12] <= ring_sel_q.base[31:12];
+          RingBaseHi:           read_data_o <= ring_sel_q.base[63:32];
+          RingSizeLog2:         read_data_o[4:0] <= ring_sel_q.size_log2;
+          RingWeight:           read_data_o[3:0] <= ring_sel_q.weight;
+          RingMinRate:          read_data_o[15:0] <= ring_sel_q.min_rate;
+          RingPublishTimer:     read_data_o[15:0] <= ring_sel_q.publish_timer;
+          RingCombineTimer:     read_data_o[15:0] <= ring_sel_q.combine_timer;
+          RingThreshold:        read_data_o <= ring_sel_q.threshold;
+          RingWritebackLo:      read_data_o[31:3] <= ring_sel_q.writeback[31:3];
+          RingWritebackHi:      read_data_o <= ring_sel_q.writeback[63:32];
           RingReadPointer:      read_data_o <= read_pointer_sel_q;
           RingWritePointer:     read_data_o <= write_pointer_sel_q;
           RingPublishedPointer: read_data_o <= published_sel_q;
