@@ -52,8 +52,8 @@ module hfh_regs_port
   logic           [ ChannelW-1:0] status_channel_q[   Ports];
   logic                           status_line_q   [   Ports];
 
-  // entries per channel and pair, for the pair rule
-  logic           [MapCountW-1:0] map_count_q     [Channels] [2];
+  // entries per channel, all on the pair of its lane by the pair rule
+  logic           [MapCountW-1:0] map_count_q     [Channels];
   logic                           lane_q          [Channels];
 
   logic                           port_access;
@@ -131,7 +131,8 @@ module hfh_regs_port
           if (issue_q.op == GROUP_DELETE) begin
             issue_q.op <= GROUP_LOOKUP;
           end
-          if (issue_q.op == GROUP_INSERT && map_count_q[issue_channel][!pair_q] != '0) begin
+          if (issue_q.op == GROUP_INSERT && map_count_q[issue_channel] != '0 &&
+              lane_q[issue_channel] != pair_q) begin
             state_q        <= SeqDone;
             done_status_q  <= GroupPair;
             done_channel_q <= '0;
@@ -169,16 +170,15 @@ module hfh_regs_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < Channels; c++) begin
-        map_count_q[c][0] <= '0;
-        map_count_q[c][1] <= '0;
-        lane_q[c] <= 1'b0;
+        map_count_q[c] <= '0;
+        lane_q[c]      <= 1'b0;
       end
     end else if (state_q == SeqWait && rsp_valid && rsp.status == GROUP_OK) begin
       if (issue_q.op == GROUP_INSERT) begin
-        map_count_q[issue_channel][pair_q] <= map_count_q[issue_channel][pair_q] + 1'b1;
-        lane_q[issue_channel] <= pair_q;
+        map_count_q[issue_channel] <= map_count_q[issue_channel] + 1'b1;
+        lane_q[issue_channel]      <= pair_q;
       end else if (issue_q.op == GROUP_DELETE) begin
-        map_count_q[found_channel_q][pair_q] <= map_count_q[found_channel_q][pair_q] - 1'b1;
+        map_count_q[found_channel_q] <= map_count_q[found_channel_q] - 1'b1;
       end
     end
   end
@@ -305,11 +305,14 @@ module hfh_regs_port
   no_count_underflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == SeqWait && rsp_valid && rsp.status == GROUP_OK &&
-                   issue_q.op == GROUP_DELETE |-> map_count_q[found_channel_q][pair_q] != '0);
+                   issue_q.op == GROUP_DELETE |->
+                   map_count_q[found_channel_q] != '0 && lane_q[found_channel_q] == pair_q);
 
   pair_rule_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   map_count_q[0][0] == '0 || map_count_q[0][1] == '0);
+                   state_q == SeqWait && rsp_valid && rsp.status == GROUP_OK &&
+                   issue_q.op == GROUP_INSERT |->
+                   map_count_q[issue_channel] == '0 || lane_q[issue_channel] == pair_q);
 `endif
 
 endmodule
