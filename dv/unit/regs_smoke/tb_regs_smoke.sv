@@ -918,6 +918,53 @@ module tb_regs_smoke;
     end
     $display("counters under traffic: pass");
 
+    // every source in every cycle on two channels, so most increments meet the one ahead
+    begin
+      logic [31:0] seen[2][10];
+      bit traffic_done;
+      for (int c = 0; c < 2; c++) begin
+        for (int k = 0; k < 10; k++) seen[c][k] = 32'(expected_channel[c][k]);
+      end
+      traffic_done = 1'b0;
+      fork
+        begin
+          for (int n = 0; n < 2000; n++) begin
+            @(negedge clk);
+            clear_sources();
+            for (int src = 0; src < SeqStatPorts; src++) begin
+              for (int l = 0; l < Lanes; l++) begin
+                channel_event(src, l, int'($urandom % 2), int'($urandom % 10),
+                              int'($urandom % 1000) + 1);
+              end
+            end
+          end
+          @(negedge clk);
+          clear_sources();
+          traffic_done = 1'b1;
+        end
+        begin
+          while (!traffic_done) begin
+            int c;
+            int k;
+            c = int'($urandom % 2);
+            k = int'($urandom % 10);
+            read_full(channel_reg(c, 'h40 + 4 * k), data, resp);
+            if (resp != Okay || data < seen[c][k] || longint'(data) > expected_channel[c][k]) begin
+              fail($sformatf("counter %0d of channel %0d read %0d at full rate", k, c, data));
+            end
+            seen[c][k] = data;
+          end
+        end
+      join
+      repeat (10) @(negedge clk);
+      for (int c = 0; c < 2; c++) begin
+        for (int k = 0; k < 10; k++) begin
+          read_expect(channel_reg(c, 'h40 + 4 * k), 32'(expected_channel[c][k]));
+        end
+      end
+    end
+    $display("counters at full rate: pass");
+
     // random shadow writes, read back against a model of the fields
     begin
       logic [31:0] shadow_model[Channels][12];
