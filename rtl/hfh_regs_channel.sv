@@ -9,10 +9,7 @@ module hfh_regs_channel
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // each unit reads only the access fields it needs
-    /* verilator lint_off UNUSEDSIGNAL */
     input hfh_regs_access_t access_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic exec_i,
     output logic [LiteDataW-1:0] read_data_o,
     output hfh_regs_cause_t cause_o,
@@ -40,23 +37,37 @@ module hfh_regs_channel
   localparam logic [CellW:0] NumCells = (CellW + 1)'(CFG.num_cells);
   localparam logic [15:0] RingMaskValid = 16'((33'd1 << CFG.num_rings) - 33'd1);
 
+  // The held access is registered once more inside the unit, so that the core's copy drives only a
+  // few loads. Every check and read below starts one cycle later, well within the settle time.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hfh_regs_access_t access_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= '0;
+    end else begin
+      access_q <= access_i;
+    end
+  end
+
   logic                   profile_access;
   logic                   channel_access;
   logic [ProfileSelW-1:0] profile;
   logic [ChannelSelW-1:0] channel;
 
-  assign profile_access = access_i.block == BLOCK_PROFILE && 32'(access_i.index) < Profiles;
-  assign channel_access = access_i.block == BLOCK_CHANNEL && 32'(access_i.index) < Channels;
-  assign profile = ProfileSelW'(access_i.index);
-  assign channel = ChannelSelW'(access_i.index);
+  assign profile_access = access_q.block == BLOCK_PROFILE && 32'(access_q.index) < Profiles;
+  assign channel_access = access_q.block == BLOCK_CHANNEL && 32'(access_q.index) < Channels;
+  assign profile = ProfileSelW'(access_q.index);
+  assign channel = ChannelSelW'(access_q.index);
 
   logic write_profile;
   logic write_channel;
   logic write_commit;
 
-  assign write_profile = exec_i && access_i.write && profile_access;
-  assign write_channel = exec_i && access_i.write && channel_access;
-  assign write_commit  = write_channel && access_i.offset == ChannelCommit && access_i.data[0];
+  assign write_profile = exec_i && access_q.write && profile_access;
+  assign write_channel = exec_i && access_q.write && channel_access;
+  assign write_commit  = write_channel && access_q.offset == ChannelCommit && access_q.data[0];
 
   // profiles
   hfh_profile_t profile_q[Profiles];
@@ -67,34 +78,34 @@ module hfh_regs_channel
         profile_q[n] <= '0;
       end
     end else if (write_profile) begin
-      case (access_i.offset)
+      case (access_q.offset)
         ProfileHeader: begin
-          profile_q[profile].header_bytes      <= access_i.data[7:0];
-          profile_q[profile].packet_sequencing <= access_i.data[8];
+          profile_q[profile].header_bytes      <= access_q.data[7:0];
+          profile_q[profile].packet_sequencing <= access_q.data[8];
         end
         ProfileSession: begin
-          profile_q[profile].session_offset     <= access_i.data[7:0];
-          profile_q[profile].session_bytes      <= access_i.data[11:8];
-          profile_q[profile].session_big_endian <= access_i.data[16];
+          profile_q[profile].session_offset     <= access_q.data[7:0];
+          profile_q[profile].session_bytes      <= access_q.data[11:8];
+          profile_q[profile].session_big_endian <= access_q.data[16];
         end
         ProfileSequence: begin
-          profile_q[profile].sequence_offset     <= access_i.data[7:0];
-          profile_q[profile].sequence_bytes      <= access_i.data[11:8];
-          profile_q[profile].sequence_big_endian <= access_i.data[16];
+          profile_q[profile].sequence_offset     <= access_q.data[7:0];
+          profile_q[profile].sequence_bytes      <= access_q.data[11:8];
+          profile_q[profile].sequence_big_endian <= access_q.data[16];
         end
         ProfileCount: begin
-          profile_q[profile].count_offset     <= access_i.data[7:0];
-          profile_q[profile].count_bytes      <= access_i.data[9:8];
-          profile_q[profile].count_big_endian <= access_i.data[16];
+          profile_q[profile].count_offset     <= access_q.data[7:0];
+          profile_q[profile].count_bytes      <= access_q.data[9:8];
+          profile_q[profile].count_big_endian <= access_q.data[16];
         end
         ProfileLength: begin
-          profile_q[profile].length_offset     <= access_i.data[7:0];
-          profile_q[profile].length_bytes      <= access_i.data[9:8];
-          profile_q[profile].length_big_endian <= access_i.data[16];
+          profile_q[profile].length_offset     <= access_q.data[7:0];
+          profile_q[profile].length_bytes      <= access_q.data[9:8];
+          profile_q[profile].length_big_endian <= access_q.data[16];
         end
-        ProfileAdjust: profile_q[profile].length_adjust <= access_i.data[15:0];
-        ProfileFirstLo: profile_q[profile].first_sequence[31:0] <= access_i.data;
-        ProfileFirstHi: profile_q[profile].first_sequence[63:32] <= access_i.data;
+        ProfileAdjust: profile_q[profile].length_adjust <= access_q.data[15:0];
+        ProfileFirstLo: profile_q[profile].first_sequence[31:0] <= access_q.data;
+        ProfileFirstHi: profile_q[profile].first_sequence[63:32] <= access_q.data;
         default: ;
       endcase
     end
@@ -107,7 +118,7 @@ module hfh_regs_channel
   hfh_regs_shadow_t               shadow_merged;
   logic                           shadow_write;
 
-  assign shadow_write = write_channel && access_i.offset < ChannelCommit;
+  assign shadow_write = write_channel && access_q.offset < ChannelCommit;
 
   hfh_ram_1r1w #(
       .DEPTH(Channels),
@@ -133,25 +144,25 @@ module hfh_regs_channel
 
   always_comb begin
     shadow_merged = shadow_q;
-    case (access_i.offset)
+    case (access_q.offset)
       ChannelControl: begin
-        shadow_merged.cfg.enable      = access_i.data[0];
-        shadow_merged.cfg.profile     = access_i.data[4+:ProfileW];
-        shadow_merged.cfg.arbitration = hfh_arb_e'(access_i.data[9:8]);
-        shadow_merged.cfg.recovery    = hfh_recover_e'(access_i.data[13:12]);
+        shadow_merged.cfg.enable      = access_q.data[0];
+        shadow_merged.cfg.profile     = access_q.data[4+:ProfileW];
+        shadow_merged.cfg.arbitration = hfh_arb_e'(access_q.data[9:8]);
+        shadow_merged.cfg.recovery    = hfh_recover_e'(access_q.data[13:12]);
       end
-      ChannelGapWindow:      shadow_merged.cfg.gap_window = access_i.data[TickW-1:0];
-      ChannelLineTimeout:    shadow_merged.cfg.line_timeout = access_i.data[TickW-1:0];
-      ChannelRequestTimeout: shadow_merged.cfg.request_timeout = access_i.data[TickW-1:0];
-      ChannelRetries:        shadow_merged.cfg.retries = access_i.data[3:0];
-      ChannelReserveCells:   shadow_merged.cfg.reserve_cells = access_i.data[CellW:0];
-      ChannelCapCells:       shadow_merged.cfg.cap_cells = access_i.data[CellW:0];
+      ChannelGapWindow:      shadow_merged.cfg.gap_window = access_q.data[TickW-1:0];
+      ChannelLineTimeout:    shadow_merged.cfg.line_timeout = access_q.data[TickW-1:0];
+      ChannelRequestTimeout: shadow_merged.cfg.request_timeout = access_q.data[TickW-1:0];
+      ChannelRetries:        shadow_merged.cfg.retries = access_q.data[3:0];
+      ChannelReserveCells:   shadow_merged.cfg.reserve_cells = access_q.data[CellW:0];
+      ChannelCapCells:       shadow_merged.cfg.cap_cells = access_q.data[CellW:0];
       ChannelRingMask: begin
-        shadow_merged.subscription.ring_mask = access_i.data[15:0] & RingMaskValid;
+        shadow_merged.subscription.ring_mask = access_q.data[15:0] & RingMaskValid;
       end
       ChannelUrgentKinds, ChannelUrgentKinds + 12'h4, ChannelUrgentKinds + 12'h8,
           ChannelUrgentKinds + 12'hC: begin
-        shadow_merged.subscription.urgent_kinds[4*access_i.offset[3:2]+:4] = access_i.data;
+        shadow_merged.subscription.urgent_kinds[4*access_q.offset[3:2]+:4] = access_q.data;
       end
       default:               ;
     endcase
@@ -344,25 +355,25 @@ module hfh_regs_channel
       cause_o <= '0;
     end else begin
       cause_o <= '0;
-      if (access_i.write && profile_access) begin
+      if (access_q.write && profile_access) begin
         cause_o[ErrProfileUse] <= in_use_q[profile];
-        case (access_i.offset)
-          ProfileSession: cause_o[ErrValue] <= access_i.data[11:8] > 4'd10;
-          ProfileSequence: cause_o[ErrValue] <= access_i.data[11:8] > 4'd8;
-          ProfileCount, ProfileLength: cause_o[ErrValue] <= access_i.data[11:8] > 4'd2;
+        case (access_q.offset)
+          ProfileSession: cause_o[ErrValue] <= access_q.data[11:8] > 4'd10;
+          ProfileSequence: cause_o[ErrValue] <= access_q.data[11:8] > 4'd8;
+          ProfileCount, ProfileLength: cause_o[ErrValue] <= access_q.data[11:8] > 4'd2;
           default: ;
         endcase
       end
-      if (access_i.write && channel_access) begin
-        case (access_i.offset)
+      if (access_q.write && channel_access) begin
+        case (access_q.offset)
           ChannelControl: begin
-            cause_o[ErrValue] <= access_i.data[9:8] == 2'd3 || access_i.data[13:12] == 2'd3;
+            cause_o[ErrValue] <= access_q.data[9:8] == 2'd3 || access_q.data[13:12] == 2'd3;
           end
           ChannelReserveCells, ChannelCapCells: begin
-            cause_o[ErrValue] <= access_i.data[CellW:0] > NumCells;
+            cause_o[ErrValue] <= access_q.data[CellW:0] > NumCells;
           end
           ChannelCommit: begin
-            if (access_i.data[0]) begin
+            if (access_q.data[0]) begin
               cause_o[ErrBusy]    <= pending_sel_q;
               cause_o[ErrValue]   <= shadow_q.cfg.enable && profile_unusable;
               cause_o[ErrReserve] <= reserve_over;
@@ -397,7 +408,7 @@ module hfh_regs_channel
     end else begin
       read_data_o <= '0;
       if (profile_access) begin
-        case (access_i.offset)
+        case (access_q.offset)
           ProfileHeader: begin
             read_data_o[7:0] <= read_profile_q.header_bytes;
             read_data_o[8]   <= read_profile_q.packet_sequencing;
@@ -428,7 +439,7 @@ module hfh_regs_channel
           default: ;
         endcase
       end else if (channel_access) begin
-        case (access_i.offset)
+        case (access_q.offset)
           ChannelControl: begin
             read_data_o[0]           <= shadow_q.cfg.enable;
             read_data_o[4+:ProfileW] <= shadow_q.cfg.profile;
@@ -444,7 +455,7 @@ module hfh_regs_channel
           ChannelRingMask:       read_data_o[15:0] <= shadow_q.subscription.ring_mask;
           ChannelUrgentKinds, ChannelUrgentKinds + 12'h4, ChannelUrgentKinds + 12'h8,
               ChannelUrgentKinds + 12'hC: begin
-            read_data_o <= shadow_q.subscription.urgent_kinds[4*access_i.offset[3:2]+:4];
+            read_data_o <= shadow_q.subscription.urgent_kinds[4*access_q.offset[3:2]+:4];
           end
           ChannelCommit:         read_data_o[1] <= pending_sel_q;
           ChannelState: begin

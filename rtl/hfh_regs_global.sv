@@ -9,10 +9,7 @@ module hfh_regs_global
     /* verilator lint_off SYNCASYNCNET */
     input  logic                             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // each unit reads only the access fields it needs
-    /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_regs_access_t                 access_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             exec_i,
     input  logic                             refuse_i,
     input  hfh_regs_cause_t                  refuse_cause_i,
@@ -40,6 +37,20 @@ module hfh_regs_global
   localparam int unsigned PartW = 18;
   localparam int unsigned LimitW = 26;
 
+  // The held access is registered once more inside the unit, so that the core's copy drives only a
+  // few loads. Every check and read below starts one cycle later, well within the settle time.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hfh_regs_access_t access_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= '0;
+    end else begin
+      access_q <= access_i;
+    end
+  end
+
   // global registers
   logic                            enable_q;
   logic                            quiesce_q;
@@ -65,9 +76,9 @@ module hfh_regs_global
   logic            [         31:0] read_pointer_data;
   logic            [         15:0] data16;
 
-  assign global_access = access_i.block == BLOCK_GLOBAL;
-  assign ring_access = access_i.block == BLOCK_RING && 32'(access_i.index) < Rings;
-  assign data16 = access_i.data[15:0];
+  assign global_access = access_q.block == BLOCK_GLOBAL;
+  assign ring_access = access_q.block == BLOCK_RING && 32'(access_q.index) < Rings;
+  assign data16 = access_q.data[15:0];
 
   // The addressed ring is decoded one cycle after the access, and its settings are selected and
   // checked in the cycles after that, because the compare and the wide ring mux do not fit into
@@ -77,7 +88,7 @@ module hfh_regs_global
       ring_hit_q <= '0;
     end else begin
       for (int unsigned r = 0; r < Rings; r++) begin
-        ring_hit_q[r] <= ring_access && 32'(access_i.index) == r;
+        ring_hit_q[r] <= ring_access && 32'(access_q.index) == r;
       end
     end
   end
@@ -85,8 +96,8 @@ module hfh_regs_global
   logic write_global;
   logic write_ring;
 
-  assign write_global = exec_i && access_i.write && global_access;
-  assign write_ring   = exec_i && access_i.write && ring_access;
+  assign write_global = exec_i && access_q.write && global_access;
+  assign write_ring   = exec_i && access_q.write && ring_access;
 
   // tick
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,25 +128,25 @@ module hfh_regs_global
       write_beats_q   <= WriteBeatsReset;
     end else begin
       if (write_global) begin
-        case (access_i.offset)
+        case (access_q.offset)
           GlobalControl: begin
-            enable_q  <= access_i.data[0];
-            quiesce_q <= access_i.data[1];
+            enable_q  <= access_q.data[0];
+            quiesce_q <= access_q.data[1];
           end
           GlobalTickPeriod: tick_period_q <= data16;
           GlobalQuantum:    quantum_q <= data16;
           GlobalUrgentRate: urgent_rate_q <= data16;
-          GlobalErrorStatus: error_status_q <= error_status_q & ~access_i.data[NumErrors-1:0];
+          GlobalErrorStatus: error_status_q <= error_status_q & ~access_q.data[NumErrors-1:0];
           GlobalWriteLimit: begin
-            write_bursts_q <= access_i.data[8:0];
-            write_beats_q  <= access_i.data[25:16];
+            write_bursts_q <= access_q.data[8:0];
+            write_beats_q  <= access_q.data[25:16];
           end
           default: ;
         endcase
       end
       if (refuse_i) begin
         error_status_q  <= error_status_q | refuse_cause_i;
-        error_address_q <= {access_i.address[LiteAddrW-1:2], 2'b00};
+        error_address_q <= {access_q.address[LiteAddrW-1:2], 2'b00};
       end
     end
   end
@@ -171,30 +182,30 @@ module hfh_regs_global
         ring_q[r].write_bursts <= '0;
         ring_q[r].write_beats <= '0;
         if (write_ring && ring_hit_q[r]) begin
-          case (access_i.offset)
+          case (access_q.offset)
             RingControl: begin
-              ring_q[r].enable     <= access_i.data[0];
-              ring_q[r].mode       <= hfh_ring_mode_e'(access_i.data[1]);
-              ring_q[r].irq_enable <= access_i.data[2];
-              if (access_i.data[0] && !ring_q[r].enable) begin
+              ring_q[r].enable     <= access_q.data[0];
+              ring_q[r].mode       <= hfh_ring_mode_e'(access_q.data[1]);
+              ring_q[r].irq_enable <= access_q.data[2];
+              if (access_q.data[0] && !ring_q[r].enable) begin
                 read_pointer_q[r] <= '0;
               end
             end
-            RingBaseLo:       ring_q[r].base[31:12] <= access_i.data[31:12];
-            RingBaseHi:       ring_q[r].base[63:32] <= access_i.data;
-            RingSizeLog2:     ring_q[r].size_log2 <= access_i.data[4:0];
-            RingWeight:       ring_q[r].weight <= access_i.data[3:0];
+            RingBaseLo:       ring_q[r].base[31:12] <= access_q.data[31:12];
+            RingBaseHi:       ring_q[r].base[63:32] <= access_q.data;
+            RingSizeLog2:     ring_q[r].size_log2 <= access_q.data[4:0];
+            RingWeight:       ring_q[r].weight <= access_q.data[3:0];
             RingMinRate:      ring_q[r].min_rate <= data16;
             RingPublishTimer: ring_q[r].publish_timer <= data16;
             RingCombineTimer: ring_q[r].combine_timer <= data16;
-            RingThreshold:    ring_q[r].threshold <= access_i.data;
-            RingWritebackLo:  ring_q[r].writeback[31:3] <= access_i.data[31:3];
-            RingWritebackHi:  ring_q[r].writeback[63:32] <= access_i.data;
+            RingThreshold:    ring_q[r].threshold <= access_q.data;
+            RingWritebackLo:  ring_q[r].writeback[31:3] <= access_q.data[31:3];
+            RingWritebackHi:  ring_q[r].writeback[63:32] <= access_q.data;
             RingReadPointer: begin
               read_pointer_q[r] <= read_pointer_data;
             end
-            RingIrqStatus:    irq_clear_o[r] <= access_i.data[0];
-            RingErrorStatus:  ring_error_q[r] <= ring_error_q[r] & ~access_i.data[1:0];
+            RingIrqStatus:    irq_clear_o[r] <= access_q.data[0];
+            RingErrorStatus:  ring_error_q[r] <= ring_error_q[r] & ~access_q.data[1:0];
             default:          ;
           endcase
         end
@@ -203,8 +214,8 @@ module hfh_regs_global
         if (ring_error_rise[r] != 2'b00) begin
           ring_q[r].enable <= 1'b0;
           ring_error_q[r]  <= ring_error_q[r] | ring_error_rise[r];
-          if (write_ring && ring_hit_q[r] && access_i.offset == RingErrorStatus) begin
-            ring_error_q[r] <= (ring_error_q[r] & ~access_i.data[1:0]) | ring_error_rise[r];
+          if (write_ring && ring_hit_q[r] && access_q.offset == RingErrorStatus) begin
+            ring_error_q[r] <= (ring_error_q[r] & ~access_q.data[1:0]) | ring_error_rise[r];
           end
         end
       end
@@ -341,7 +352,7 @@ module hfh_regs_global
   end
 
   // a written READ_POINTER is masked with the size of the addressed ring
-  assign read_pointer_data = access_i.data & ~32'd7 & 32'((33'd1 << ring_sel_q.size_log2) - 33'd1);
+  assign read_pointer_data = access_q.data & ~32'd7 & 32'((33'd1 << ring_sel_q.size_log2) - 33'd1);
 
   // checks, stage 1
   logic ring_busy;
@@ -364,8 +375,8 @@ module hfh_regs_global
       rate_check_q <= 1'b0;
       rate_candidate_q <= (RateSumW + 1)'(rate_sum_q);
       rate_limit_q <= LimitW'(tick_period_q) * LimitW'(RateDen);
-      if (access_i.write && global_access) begin
-        case (access_i.offset)
+      if (access_q.write && global_access) begin
+        case (access_q.offset)
           GlobalTickPeriod: begin
             cause_q[ErrValue] <= 32'(data16) < TickPeriodMin;
             rate_check_q      <= 1'b1;
@@ -373,8 +384,8 @@ module hfh_regs_global
           end
           GlobalQuantum: cause_q[ErrValue] <= data16 == '0;
           GlobalWriteLimit: begin
-            cause_q[ErrValue] <= access_i.data[8:0] == '0 || access_i.data[8:0] > WriteBurstsReset ||
-                access_i.data[25:16] < WriteBeatsMin || access_i.data[25:16] > WriteBeatsReset;
+            cause_q[ErrValue] <= access_q.data[8:0] == '0 || access_q.data[8:0] > WriteBurstsReset ||
+                access_q.data[25:16] < WriteBeatsMin || access_q.data[25:16] > WriteBeatsReset;
           end
           GlobalUrgentRate: begin
             rate_check_q <= 1'b1;
@@ -384,26 +395,26 @@ module hfh_regs_global
           default: ;
         endcase
       end
-      if (access_i.write && ring_access) begin
-        case (access_i.offset)
+      if (access_q.write && ring_access) begin
+        case (access_q.offset)
           RingControl: begin
-            if (access_i.data[0] && !ring_sel_q.enable) begin
+            if (access_q.data[0] && !ring_sel_q.enable) begin
               cause_q[ErrBusy] <= active_sel_q;
               rate_check_q <= 1'b1;
               rate_candidate_q <= (RateSumW + 1)'(rate_sum_q) +
                   (RateSumW + 1)'(ring_sel_q.min_rate) + (RateSumW + 1)'(urgent_rate_q);
             end
-            cause_q[ErrRingState] <= ring_busy && access_i.data[1] != ring_sel_q.mode;
+            cause_q[ErrRingState] <= ring_busy && access_q.data[1] != ring_sel_q.mode;
           end
           RingBaseLo, RingBaseHi, RingWritebackLo, RingWritebackHi: begin
             cause_q[ErrRingState] <= ring_busy;
           end
           RingSizeLog2: begin
             cause_q[ErrRingState] <= ring_busy;
-            cause_q[ErrValue] <= access_i.data[4:0] < SizeLog2Min ||
-                access_i.data[4:0] > SizeLog2Max || access_i.data[31:5] != '0 ||
+            cause_q[ErrValue] <= access_q.data[4:0] < SizeLog2Min ||
+                access_q.data[4:0] > SizeLog2Max || access_q.data[31:5] != '0 ||
                 (ring_sel_q.threshold != '0 && ring_sel_q.threshold < threshold_floor(
-                access_i.data[4:0]
+                access_q.data[4:0]
             ));
           end
           RingMinRate: begin
@@ -415,8 +426,8 @@ module hfh_regs_global
           end
           RingReadPointer: cause_q[ErrRingState] <= !ring_sel_q.enable;
           RingThreshold: begin
-            cause_q[ErrValue] <= access_i.data != '0 &&
-                access_i.data < threshold_floor(ring_sel_q.size_log2);
+            cause_q[ErrValue] <= access_q.data != '0 &&
+                access_q.data < threshold_floor(ring_sel_q.size_log2);
           end
           default: ;
         endcase
@@ -443,7 +454,7 @@ module hfh_regs_global
       global_word_q <= '0;
     end else begin
       global_word_q <= '0;
-      case (access_i.offset)
+      case (access_q.offset)
         GlobalId:             global_word_q <= BlockId;
         GlobalConfig: begin
           global_word_q[7:0]   <= 8'(CFG.num_channels);
@@ -478,7 +489,7 @@ module hfh_regs_global
       if (global_access) begin
         read_data_o <= global_word_q;
       end else if (ring_access) begin
-        case (access_i.offset)
+        case (access_q.offset)
           RingControl: begin
             read_data_o[2:0] <= {ring_sel_q.irq_enable, ring_sel_q.mode, ring_sel_q.enable};
           end
