@@ -1661,13 +1661,17 @@ and ring registers, tick, rate rule), hfh_regs_port (port registers and group co
 hfh_regs_channel (profiles, shadows, committed set and commits) and hfh_regs_stats (counters). The
 checks are those of the interface specification: value ranges and the THRESHOLD floor, the
 reservation check against committed_cells_i, the rate rule with the urgent rates, ring state,
-profile use and busy commands and rings. Six cycles after the decode the core decides. The access is refused if any unit reports a cause, and
-otherwise a write is performed in that cycle by the unit that owns the register. The response
-follows one cycle later, so an access takes about ten cycles from its last handshake to its
-response. The decode, the read mux and the checks are registered in stages of their own, which
-keeps the large register map off the critical paths. The rate sum S is rebuilt from the ring
-settings in three pipeline stages, and the settle time makes sure that the next access is checked
-against the sum that includes the previous write.
+profile use and busy commands and rings. Six cycles after the decode the core decides. The access
+is refused if any unit reports a cause, and otherwise a write is performed in that cycle by the unit
+that owns the register. The response follows one cycle later, so an access takes about ten cycles
+from its last handshake to its response. The decode, the read mux and the checks are registered in
+stages of their own, which keeps the large register map off the critical paths. hfh_regs_global and
+hfh_regs_channel register the held access once more, so that the core's copy drives few loads.
+hfh_regs_global then decodes the ring index into one select bit per ring, registers the settings
+and pointers of the selected ring in the next cycle, and checks and writes from those registers.
+The causes of both units are ready five cycles after the decode. The rate sum S is rebuilt from the
+ring settings in three pipeline stages, and the settle time makes sure that the next access is
+checked against the sum that includes the previous write.
 
 Commit
 ~~~~~~
@@ -1692,7 +1696,8 @@ Group commands
 
 A write of GROUP_COMMAND latches the key and target of the port and sets BUSY. One sequencer serves
 the ports one command at a time, in round robin, so the pair check always sees every earlier insert.
-hfh_regs counts the entries of each channel on each pair. An insert of a channel that has entries on
+hfh_regs counts the entries of each channel. By the pair rule they all sit on the pair that
+channel_lane_o names, so one count per channel is enough. An insert of a channel that has entries on
 the other pair completes with status PAIR and is not sent to the port. A delete is sent as a lookup
 followed by the delete, because the port's answer to a delete does not name the channel, and the
 lookup gives the channel whose count falls. A write of operation 0 does nothing.
@@ -1702,18 +1707,40 @@ Statistics
 
 The channel counters have one bank per source of increments, that is one per seq_stat_i entry, four
 per lane. A bank is a RAM of CFG.num_channels words, each holding the ten 32-bit counters of a
-channel. An
-increment is a read-modify-write over three cycles in which the two newer writes are forwarded, so a
-source can count in every cycle. Each bank writes two hfh_ram_1r1w copies, one read by the
-increments and one by register reads, so a register read never waits for traffic. A register read
-adds the words of all eight banks. A valid bit per word and bank, in flops, reads an unwritten word
-as 0, so reset clears the counters at once.
+channel, and it is kept in two hfh_ram_1r1w copies. The work copy is read by the increments and the
+view copy by register reads. Both are written by the increments in the same cycle. A valid bit per
+word and bank, in flops, reads an unwritten word as 0, so reset clears the counters at once.
+
+An increment registers its input, reads the work copy in the next cycle and adds its steps to the
+word in the cycle after, in which the sum is written to both copies. The word read misses only the
+write of the increment one cycle ahead, so when both hit one channel the step of that increment is
+added as well. Only its step and channel are kept for this, not a whole word, and a source can count
+in every cycle. A register read reads the view copies of all eight banks in one cycle and adds the
+counter from each, so it returns the count as of that cycle, and a sum written in the same cycle
+counts for the next read.
+
+The view copies stay because each source can count in every cycle for as long as its traffic lasts
+(a close counts its duplicates one per cycle), so a register read placed into the idle cycles of the
+work copy would have no bound on its wait. No RAM port is shared between traffic and register
+accesses:
+
+==========================  ==========  ==============================================================
+RAM                         Port        Used by
+==========================  ==========  ==============================================================
+counter bank, work copy     read        the increment of its source, one cycle after the input
+counter bank, work copy     write       the increment of its source, two cycles after the input
+counter bank, view copy     read        a register read, in every cycle of a channel access
+counter bank, view copy     write       as the work copy
+channel shadows             read        a register access, in every cycle of a channel access
+channel shadows             write       a shadow write, in its decision cycle
+==========================  ==========  ==============================================================
 
 The port, ring and recovery counters are few and sit in flops (1,664, 2,176 and 384 bits). Each has
 an incrementer wide enough for every source that can reach it in one cycle: two drops per ring, and
-one drop from hfh_rx_parse plus one from hfh_frame per port. hfh_regs counts MAC_ERROR and LENGTH only
-from hfh_rx_parse, and takes only FRAME_SPLIT, FRAME_COUNT and OVERRUN from the hfh_frame of a
-port, so a frame that fails after its payload started is counted once. RESPONSE_SPLIT,
+one drop from hfh_rx_parse plus one from hfh_frame per port. RECORDS and BYTES take one adder each
+for all rings, because hfh_ring writes a record to one ring at a time. hfh_regs counts MAC_ERROR and
+LENGTH only from hfh_rx_parse, and takes only FRAME_SPLIT, FRAME_COUNT and OVERRUN from the
+hfh_frame of a port, so a frame that fails after its payload started is counted once. RESPONSE_SPLIT,
 RESPONSE_COUNT and RESPONSE_OVERRUN come from the drop reasons of frame 4, and the split and count
 bits of recov_stat_i are not counted, to avoid counting a response packet twice. Every input that
 counts is registered once before its incrementer.
@@ -1764,6 +1791,55 @@ ring_error_i         in   logic [1:0] [CFG.num_rings+1]                         
 ring_active_i        in   logic [CFG.num_rings+1]                                 STATUS.ACTIVE
 idle_i               in   logic                                                   STATUS.IDLE
 ===================  ===  ======================================================  ===============================================================
+
+Area
+~~~~
+
+make synth-unit UNIT=hfh_regs gives these cells before placement at full size. The RAM wrappers are
+the sixteen counter bank copies and the shadows, each with its word of read-hold flops.
+
+================  =======  ========
+Unit              Cells    Area um2
+================  =======  ========
+hfh_regs_channel  89,192   12,519
+hfh_regs_stats    41,711   6,094
+hfh_regs_global   29,604   4,071
+hfh_regs_port     9,323    1,228
+RAM wrappers      17,369   22,287
+hfh_regs core     1,983    244
+hfh_regs          189,182  46,443
+================  =======  ========
+
+The RAM wrappers hold 84 macros (fakeregfile_64x64) of 19,263 um2. Most of hfh_regs_channel is
+the committed set. In the netlist of that run every committed bit is a flop, its output inverter and
+a two-cell enable mux, 0.61 um2 in all, and the buffers that spread the shadow word and the channel
+selects over the channels come on top. The committed set leaves hfh_regs as arrays that other units
+index by channel, so it stays in flops while those ports stay. The table gives the plan for each
+field at full size, with the cells that drive only the flops of that field.
+
+======================================  =====  ======  ========  =========================================  ==============================================
+Fields                                  Bits   Cells   Area um2  Read by                                    Plan
+======================================  =====  ======  ========  =========================================  ==============================================
+urgent_kinds                            8,192  32,768  5,016     hfh_fanout, one channel per item start     a 64 x 128 hfh_ram_1r1w copy in each lane of
+                                                                                                            hfh_fanout, written by the commit and read one
+                                                                                                            stage ahead of the item start
+arbitration, gap_window, line_timeout   2,176  8,704   1,332     hfh_seq, at the commit event only          carried with the commit to the lane, which
+                                                                                                            already keeps them in its channel state
+reserve_cells, cap_cells                1,920  7,680   1,176     hfh_buf, one channel per lane, and the     flops, because a copy would be below the
+                                                                 RESERVE check                              4,096-bit macro size and map to flops as well
+recovery, request_timeout, retries      1,408  5,632   862       hfh_recov, one channel per lane            flops, for the same reason
+ring_mask                               1,024  4,096   627       hfh_fanout per item, the drain pause of    flops, because the drain pause reads every
+                                                                 hfh_gap for every channel                  channel at once
+profile                                 192    768     118       hfh_frame, hfh_seq, hfh_gap, hfh_fanout,   flops, because eight readers would each need a
+                                                                 and profile use in hfh_regs for every      copy of 192 bits
+                                                                 channel
+enable                                  64     256     39        hfh_fanout and profile use, for every      flops
+                                                                 channel
+======================================  =====  ======  ========  =========================================  ==============================================
+
+The two moves take 10,368 bits (41,472 cells and 6,349 um2) out of the flops for four macros of
+229 um2 and the read-hold flops of the two copies. hfh_fanout and hfh_seq would then take the
+committed values with the commit, and the commit would complete only once both copies are written.
 
 Reset and disable
 -----------------
@@ -1862,11 +1938,8 @@ hfh_regs and leave it as the arrays channel_cfg_o, channel_profile_o, channel_la
 subscription_o. hfh_frame, hfh_seq, hfh_gap, hfh_buf, hfh_fanout and hfh_recov index these arrays by
 channel in the same cycle, hfh_seq at two stages of its pipeline, and the drain pause of hfh_gap
 reads the subscriptions of every channel at once. One RAM in hfh_regs would need a read port for
-every such reader, so the arrays stay in flops and break the 4,096-bit rule. To move them, hfh_regs
-would broadcast each commit as one channel index with its new values, and each reader would keep a
-copy of the fields it uses behind hfh_ram_1r1w, written by the broadcast and read in a pipeline
-stage of its own. The drain pause would keep only the ring masks (64 x 16 bits) in flops of its own.
-The commit handshake would then wait until every copy has been written.
+every such reader, so the arrays stay in flops and break the 4,096-bit rule. The plan for moving
+them, with the area of each field, is given under Area in Configuration and commit.
 
 The context fields of hfh_recov that stay in flops (3,136 bits at full size, the deadline flags
 included) are read for every context in the same cycle. The free by hfh_seq compares channel and
