@@ -1801,13 +1801,13 @@ the sixteen counter bank copies and the shadows, each with its word of read-hold
 ================  =======  ========
 Unit              Cells    Area um2
 ================  =======  ========
-hfh_regs_channel  89,192   12,519
-hfh_regs_stats    41,711   6,094
-hfh_regs_global   29,604   4,071
-hfh_regs_port     9,323    1,228
+hfh_regs_channel  88,570   12,518
+hfh_regs_stats    41,664   6,101
+hfh_regs_global   29,936   4,173
+hfh_regs_port     9,337    1,226
 RAM wrappers      17,369   22,287
 hfh_regs core     1,983    244
-hfh_regs          189,182  46,443
+hfh_regs          188,859  46,548
 ================  =======  ========
 
 The RAM wrappers hold 84 macros (fakeregfile_64x64) of 19,263 um2. Most of hfh_regs_channel is
