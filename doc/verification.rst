@@ -490,7 +490,7 @@ hfh_buf     hfh_buf_check.sv        hfh_buf_formal.sv        buf
 hfh_buf     hfh_buf_link_check.sv   hfh_buf_link_formal.sv   buf
 hfh_ring    hfh_ring_check.sv       hfh_ring_formal.sv       ring
 hfh_fanout  hfh_fanout_check.sv     hfh_fanout_formal.sv     fanout
-hfh_seq     hfh_seq_check.sv        none                     seq_judge
+hfh_seq     hfh_seq_check.sv        none                     seq_order
 ==========  ======================  =======================  ==========
 
 The pool checker of hfh_buf is bound through hfh_buf_bind.sv and has no props module.
@@ -595,11 +595,11 @@ Delivery order
 
 hfh_seq has no proof. Its checker asserts that within an epoch the MESSAGE items of a channel leave
 on lane_flit_o with rising position and index, so that none leaves twice or out of order. In the
-seq_judge unit test the property fails in the first random round, which is listed in
-dv/known_failing.txt. A formal top for hfh_seq needs the descriptor and beat streams of two
+seq_order unit test, which runs the rounds of seq_judge with the checker bound, the property fails
+in the first random round, which is listed in dv/known_failing.txt. A formal top for hfh_seq needs the descriptor and beat streams of two
 ports and the recovery stream, hfh_gap's commands, events and drain, the quota answer and the
-commands of hfh_recov, and a small sequence width, which hfh_pkg fixes at 64 bits (PositionW). It was
-not written within the time of the run.
+commands of hfh_recov, and a small sequence width, which hfh_pkg fixes at 64 bits (PositionW), so
+it is not written.
 
 Results
 ~~~~~~~
