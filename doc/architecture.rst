@@ -852,10 +852,12 @@ Drain pause
 
 A ring holds drains while its ring_backlog_i and space_ok_i are both set, unless it has been
 backlogged for 2,048 consecutive cycles without a record written to it (ring_record_i). Its next
-record lets it hold drains again. The hold of each ring is registered, so it takes effect one cycle
-after its inputs. A channel is paused while a ring in its subscription_i mask holds drains. A paused
-channel is not taken by the engine, and a channel that becomes paused is left after its item in
-progress, so other channels keep draining.
+record lets it hold drains again. A channel is held while a ring in its subscription_i mask holds
+drains, and a held channel without credit or turn (below) is paused. A paused channel is not taken
+by the engine, and a channel that becomes paused is left after its item in progress, so other
+channels keep draining. The hold of each channel is registered, from the ring inputs and the
+subscription_i of the cycle before, so it takes effect one cycle after its inputs and the drain pick
+does not wait on subscription_i.
 
 A ring that is stopped, out of host space or disabled releases its channels within 2,048 cycles.
 A ring that keeps writing records but stays backlogged would hold a drain for as long as its load

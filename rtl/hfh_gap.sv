@@ -329,13 +329,20 @@ module hfh_gap #(
   // the flush is offered, so the drain pick never waits on gap_cmd_valid_i.
   assign flush_ask = gap_cmd_valid_i && gap_cmd_i.op == GAP_DISCARD && gap_cmd_i.all;
 
-  assign gap_cmd_ready_o = rst_ni && !hold_valid_i && !hold_valid_q && !hold_open_q &&
-      !flush_busy_q && discard_room >= JobCountW'(3) && link_count <= LinkCountW'(1) &&
-      !(flush_ask && (cmd_valid_q || !stop_q || stop_channel_q != channel_of(
-      gap_cmd_i.channel
-  ) || (drain_busy && drain_busy_channel == channel_of(
-      gap_cmd_i.channel
-  ))));
+  // Everything but the offered command and hold_valid_i comes from registers, so that only a
+  // few gates lie between the ports of this handshake with hfh_seq.
+  logic cmd_room;
+  logic flush_clear;
+  logic flush_match;
+
+  assign cmd_room = !hold_valid_q && !hold_open_q && !flush_busy_q &&
+      discard_room >= JobCountW'(3) && link_count <= LinkCountW'(1);
+  assign flush_clear = !cmd_valid_q && stop_q &&
+      !(drain_busy && drain_busy_channel == stop_channel_q);
+
+  assign flush_match = stop_channel_q == channel_of(gap_cmd_i.channel);
+  assign gap_cmd_ready_o = rst_ni && cmd_room && !hold_valid_i &&
+      !(flush_ask && !(flush_clear && flush_match));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -146,6 +146,8 @@ module hfh_gap_drain #(
   logic           [      CellsW-1:0] left_q;
   hfh_item_t                         item_q;
   logic                              engine_want;
+  logic                              read_follow;
+  logic           [       CellW-1:0] read_stored;
   logic           [       CellW-1:0] engine_address;
   logic                              engine_take;
   logic                              take_tail;
@@ -267,7 +269,10 @@ module hfh_gap_drain #(
     walker_address = walk_follow_q ? cell_link_i : job_q.head;
     walker_want = job_active_q && !engine_want && !link_busy_i;
     cell_read_valid_o = engine_want || walker_want;
-    cell_read_cell_o = engine_want ? engine_address : walker_address;
+    // the returned link is selected last, because it arrives late from hfh_buf
+    read_follow = engine_want ? follow_q : walk_follow_q;
+    read_stored = engine_want ? list_head_q[channel_q][bank] : job_q.head;
+    cell_read_cell_o = read_follow ? cell_link_i : read_stored;
   end
 
   // taken reads, kept apart from the request so that the ready path does not loop back

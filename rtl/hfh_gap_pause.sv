@@ -30,8 +30,8 @@ module hfh_gap_pause #(
   localparam int unsigned CreditW = 10;
 
   logic [ StallW-1:0] stall_count_q[   NumRings];
-  logic               ring_holds_q [   NumRings];
-  logic               held         [NumChannels];
+  logic               ring_holds   [   NumRings];
+  logic               held_q       [NumChannels];
   logic               turn_due_q   [NumChannels];
   logic [  TurnW-1:0] turn_count_q;
   logic [CreditW-1:0] credit_q     [NumChannels];
@@ -42,17 +42,17 @@ module hfh_gap_pause #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stall_count_q[r] <= '0;
-        ring_holds_q[r]  <= 1'b0;
       end else begin
         if (ring_record_i[r] || !ring_backlog_i[r]) begin
           stall_count_q[r] <= '0;
         end else if (stall_count_q[r] != StallW'(StallLimit)) begin
           stall_count_q[r] <= stall_count_q[r] + 1'b1;
         end
-        ring_holds_q[r] <= ring_backlog_i[r] && space_ok_i[r] &&
-            (ring_record_i[r] || stall_count_q[r] != StallW'(StallLimit));
       end
     end
+
+    assign ring_holds[r] = ring_backlog_i[r] && space_ok_i[r] &&
+        (ring_record_i[r] || stall_count_q[r] != StallW'(StallLimit));
   end
 
   // A held channel with cells waiting gets one drain turn in every PauseTurn cycles, so a drain
@@ -67,15 +67,25 @@ module hfh_gap_pause #(
   end
 
   for (genvar c = 0; c < NumChannels; c++) begin : gen_pause
-    always_comb begin
-      held[c] = 1'b0;
-      for (int unsigned r = 0; r < NumRings; r++) begin
-        if (subscription_i[c].ring_mask[r] && ring_holds_q[r]) begin
-          held[c] = 1'b1;
+    // The channel's hold is registered in place of the ring holds, so it still follows the ring
+    // inputs by one cycle and the drain pick does not wait on subscription_i. A mask change
+    // takes effect one cycle after it.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q[c] <= 1'b0;
+      end else begin
+        logic held;
+        held = 1'b0;
+        for (int unsigned r = 0; r < NumRings; r++) begin
+          if (subscription_i[c].ring_mask[r] && ring_holds[r]) begin
+            held = 1'b1;
+          end
         end
+        held_q[c] <= held;
       end
-      paused_o[c] = held[c] && !turn_due_q[c] && credit_q[c] == '0;
     end
+
+    assign paused_o[c] = held_q[c] && !turn_due_q[c] && credit_q[c] == '0;
 
     // Cells that join the current list of a held channel are credited, and each cell the engine
     // takes spends one, so the pause holds back what the list held and never what arrives behind
@@ -93,7 +103,7 @@ module hfh_gap_pause #(
         if (append_i && append_channel_i == ChannelAddrW'(c)) begin
           credit = credit + (CreditW + 1)'(append_cells_i);
         end
-        if (!held[c]) begin
+        if (!held_q[c]) begin
           credit_q[c] <= '0;
         end else if (credit[CreditW]) begin
           credit_q[c] <= '1;
@@ -109,7 +119,7 @@ module hfh_gap_pause #(
       end else if (take_i && take_channel_i == ChannelAddrW'(c)) begin
         turn_due_q[c] <= 1'b0;
       end else if (turn_count_q == '1) begin
-        turn_due_q[c] <= held[c] && waiting_i[c];
+        turn_due_q[c] <= held_q[c] && waiting_i[c];
       end
     end
   end
