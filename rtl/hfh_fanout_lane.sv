@@ -42,6 +42,7 @@ module hfh_fanout_lane #(
   localparam int unsigned ConsumedW = PacketFlitsW;
   localparam int unsigned FlitsW = LengthW - 5;
   localparam int unsigned SumW = FlitsW + 2;
+  localparam int unsigned RoomW = SumW + 1;
 
   typedef enum logic [2:0] {
     STATE_IDLE        = 3'd0,
@@ -235,9 +236,11 @@ module hfh_fanout_lane #(
   end
 
   // contiguity memory, one row of all rings per channel
+  // Items and sweeps never share a cycle, so the channel is chosen by the sweep register alone,
+  // and the known bits that hfh_fanout looks up by it do not wait on decide_sop_q.
   assign row_write = decide_start || sweep_decide_q;
-  assign write_channel = decide_start ? decide_item_q.channel[ChannelAddrW-1:0] : sweep_channel_q;
-  assign write_row = decide_start ? row_next : sweep_row_next;
+  assign write_channel = sweep_decide_q ? sweep_channel_q : decide_item_q.channel[ChannelAddrW-1:0];
+  assign write_row = sweep_decide_q ? sweep_row_next : row_next;
 
   hfh_ram_1r1w #(
       .DEPTH(CFG.num_channels),
@@ -278,7 +281,7 @@ module hfh_fanout_lane #(
     if (!rst_ni) begin
       open_q <= '0;
     end else if (row_write) begin
-      open_q[write_channel] <= decide_start ? |item_open : |sweep_open;
+      open_q[write_channel] <= sweep_decide_q ? |sweep_open : |item_open;
     end
   end
 
@@ -349,6 +352,7 @@ module hfh_fanout_lane #(
     for (int unsigned r = 0; r < NumRings; r++) begin
       logic                   known;
       logic                   same_epoch;
+      logic                   at_expected;
       logic                   ahead;
       logic                   covers;
       logic                   packet_more;
@@ -365,6 +369,8 @@ module hfh_fanout_lane #(
       logic   [     SumW-1:0] need;
       logic   [     SumW-1:0] consumed_sum;
       logic   [     SumW-1:0] overflow;
+      logic   [    RoomW-1:0] more_room;
+      logic   [    RoomW-1:0] more_need;
       logic   [     SumW-1:0] consumed_next;
       logic   [     SumW-1:0] reserved_next;
 
@@ -374,11 +380,12 @@ module hfh_fanout_lane #(
       same_epoch = known && (row[r].epoch == decide_item_q.epoch);
       position_delta = decide_item_q.position - row[r].expected;
       basis_delta = decide_basis_q - row[r].expected;
-      ahead = same_epoch && (position_delta != '0) && !position_delta[PositionW-1];
+      at_expected = decide_item_q.position == row[r].expected;
+      ahead = same_epoch && !at_expected && !position_delta[PositionW-1];
       covers = !basis_delta[PositionW-1];
       // only the next message of the same packet continues it
       packet_more = in_packet && !decide_item_q.first_in_packet && same_epoch
-          && position_delta == '0 && (state == STATE_PACKET || state == STATE_PACKET_DROP);
+          && at_expected && (state == STATE_PACKET || state == STATE_PACKET_DROP);
       snapshot_more = is_snapshot_item && same_epoch
           && (state == STATE_SNAP || state == STATE_SNAP_DROP);
       orphan = in_packet && !decide_item_q.first_in_packet && !packet_more;
@@ -395,7 +402,11 @@ module hfh_fanout_lane #(
       consumed_sum = SumW'(row[r].consumed) + SumW'(decide_flits_q);
       overflow = (consumed_sum > SumW'(row[r].reserved)) ? consumed_sum - SumW'(row[r].reserved)
           : '0;
-      fits_more = SumW'(alloc_i[r]) + overflow <= SumW'(Capacity) && decide_size_ok_q[r];
+      // alloc + overflow <= Capacity, with the register terms summed apart from the RAM terms
+      more_room = RoomW'(Capacity) - RoomW'(alloc_i[r]) - RoomW'(decide_flits_q);
+      more_need = RoomW'(row[r].consumed) - RoomW'(row[r].reserved);
+      fits_more = alloc_i[r] <= AllocW'(Capacity) && $signed(more_need) <= $signed(more_room) &&
+          decide_size_ok_q[r];
       fits_snapshot = SumW'(alloc_i[r]) + SumW'(decide_flits_q) <= SumW'(Capacity)
           && decide_size_ok_q[r];
 
