@@ -1009,7 +1009,8 @@ lowering keeps.
 A hold of n cells passes the count check when n is at most the channel's cap room and either n is at
 most its reserve room or n + P + A is at most the reserve room plus F. P is the sum of the charges
 of the previous cycle. A granted hold is charged its cells above the reserve room, and a
-QUOTA_COMMIT is charged the amount by which its reserve target exceeds the current reserve. A is the
+QUOTA_COMMIT is charged the amount by which its reserve target exceeds the current reserve, or the
+reserve that the settle scan leaves when the scan visits that channel in the same cycle. A is the
 number of cells asked by holds of lower lanes in the same cycle, counted whether or not they are
 granted, so lane 1 does not wait for lane 0's answer. When the two lanes ask for the last free cells
 in one cycle, lane 0 passes the count check and lane 1 fails it. Lane 1 is also refused when its cells above

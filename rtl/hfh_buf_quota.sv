@@ -108,6 +108,10 @@ module hfh_buf_quota #(
   pending_t                    pending_q       [   NumLanes];
   pending_t                    pending_d       [   NumLanes];
   logic     [ChannelAddrW-1:0] settle_q;
+  // only the reserve of the visited channel is read, for the charge of a commit
+  /* verilator lint_off UNUSEDSIGNAL */
+  account_t                    settle_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // answer
   logic     [        SumW-1:0] charges_q;
@@ -139,15 +143,13 @@ module hfh_buf_quota #(
   // and supply checks both with and without lane 0's cells, so it does not wait for lane 0's answer.
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      logic              own;
-      logic              within_cap;
-      logic [  SumW-1:0] pool;
-      logic              pool_alone;
-      logic              pool_behind;
-      logic              supply_alone;
-      logic              supply_behind;
-      logic [CountW-1:0] target;
-      logic [CountW-1:0] reserve_now;
+      logic            own;
+      logic            within_cap;
+      logic [SumW-1:0] pool;
+      logic            pool_alone;
+      logic            pool_behind;
+      logic            supply_alone;
+      logic            supply_behind;
 
       channel[l] = quota_i[l].channel[ChannelAddrW-1:0];
       cells[l] = quota_i[l].cells;
@@ -175,9 +177,19 @@ module hfh_buf_quota #(
       supply_ok[l] = (l > 0 && hold[l-1]) ? supply_behind : supply_alone;
       lane_idle[l] = outstanding_q[l] == '0 && !pending_q[l].grant;
 
-      target = channel_cfg_i[channel[l]].reserve_cells;
-      reserve_now = account_q[channel[l]].reserve;
       hold_charge[l] = within_reserve[l] ? '0 : SumW'(cells[l] - reserve_room[l]);
+    end
+  end
+
+  // A commit for the visited channel is charged against the reserve that the visit leaves,
+  // because a charge against the reserve before the visit falls short of the growth of C when
+  // the visit lowers it. No hold asks for that channel in the cycle of its commit.
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      logic [CountW-1:0] target;
+      logic [CountW-1:0] reserve_now;
+      target = channel_cfg_i[channel[l]].reserve_cells;
+      reserve_now = (channel[l] == settle_q) ? settle_idle.reserve : account_q[channel[l]].reserve;
       commit_charge[l] = (target > reserve_now) ? SumW'(target - reserve_now) : '0;
     end
   end
@@ -385,8 +397,17 @@ module hfh_buf_quota #(
         settle_asked = cells[l];
       end
     end
+
+    // the visited channel as the scan leaves it without a hold
+    settle_idle = account_q[settle_q];
+    for (int unsigned s = 0; s < SettleSlot; s++) begin
+      if (slot_valid[s] && slot_channel[s] == settle_q) begin
+        settle_idle = slot_next[s];
+      end
+    end
+    settle_idle = lowered(settle_idle, '0);
     slot_valid[SettleSlot] = 1'b1;
-    slot_next[SettleSlot]  = lowered(account_q[settle_q], settle_asked);
+    slot_next[SettleSlot] = lowered(account_q[settle_q], settle_asked);
     for (int unsigned s = 0; s < SettleSlot; s++) begin
       if (slot_valid[s] && slot_channel[s] == settle_q) begin
         slot_next[s] = lowered(slot_next[s], settle_asked);
