@@ -139,7 +139,9 @@ module tb_buf_smoke;
   task automatic apply_pending();
     int room;
     int grant_charges;
-    bit blocked;
+    int asked;
+    int floor;
+    int above;
     int next_reserve[NumChannels];
     int next_cap[NumChannels];
     grant_charges = 0;
@@ -150,23 +152,6 @@ module tb_buf_smoke;
     for (int c = 0; c < NumChannels; c++) begin
       next_reserve[c] = reserve[c];
       next_cap[c] = cap[c];
-    end
-
-    blocked = 1'b0;
-    for (int l = 0; l < NumLanes; l++) begin
-      if (quota_valid[l] && int'(quota[l].channel) == settle) blocked = 1'b1;
-      if ((pending[l].grant || pending[l].commit) && pending[l].channel == settle) blocked = 1'b1;
-      if (pending[l].free && pending[l].free_channel == settle) blocked = 1'b1;
-    end
-    if (!blocked) begin
-      int above;
-      if (reserve[settle] > reserve_target[settle]) begin
-        next_reserve[settle] = max2(reserve_target[settle], min2(reserve[settle], used[settle]));
-      end
-      above = max2(used[settle] - next_reserve[settle], 0);
-      if (cap[settle] > cap_target[settle]) begin
-        next_cap[settle] = max2(cap_target[settle], min2(cap[settle], above));
-      end
     end
 
     for (int l = 0; l < NumLanes; l++) begin
@@ -187,6 +172,39 @@ module tb_buf_smoke;
       if (pending[l].grant) used[pending[l].channel] += pending[l].cells;
       if (pending[l].free) used[pending[l].free_channel] -= 1;
     end
+
+    // The settle scan lowers the channel it visits in every cycle, busy or not, down to the use
+    // with the hold asked in this cycle counted.
+    asked = 0;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (quota_valid[l] && quota[l].op == QUOTA_HOLD && int'(quota[l].channel) == settle)
+        asked = int'(quota[l].cells);
+    end
+    floor = used[settle] + asked;
+    if (next_reserve[settle] > reserve_target[settle]) begin
+      next_reserve[settle] = max2(reserve_target[settle], min2(next_reserve[settle], floor));
+    end
+    above = max2(floor - next_reserve[settle], 0);
+    if (next_cap[settle] > cap_target[settle]) begin
+      next_cap[settle] = max2(cap_target[settle], min2(next_cap[settle], above));
+    end
+
+    // a commit of this cycle is charged against the lowered reserve, and a hold granted in this
+    // cycle leaves no more room than the lowered limits
+    for (int l = 0; l < NumLanes; l++) begin
+      if (pending_next[l].commit && pending_next[l].channel == settle) begin
+        pending_next[l].charge = max2(pending_next[l].reserve_target - next_reserve[settle], 0);
+      end
+      if (pending_next[l].grant && pending_next[l].channel == settle) begin
+        int taken;
+        taken = used[settle] + pending_next[l].cells;
+        pending_next[l].reserve_room =
+            min2(pending_next[l].reserve_room, max2(next_reserve[settle] - taken, 0));
+        pending_next[l].cap_room = min2(pending_next[l].cap_room,
+                                        max2(next_reserve[settle] + next_cap[settle] - taken, 0));
+      end
+    end
+
     committed = 0;
     for (int c = 0; c < NumChannels; c++) begin
       reserve[c] = next_reserve[c];
