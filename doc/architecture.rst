@@ -84,23 +84,21 @@ Item              Function
 ================  ===================================================================================
 hfh_reset_sync    synchronizes the release of rst_ni in two stages. Every unit takes as its rst_ni
                   the synchronizer output ANDed with rst_ni, so the reset is asserted at once and
-                  the whole block leaves it on one edge
+                  the whole block leaves it on one edge. In simulation the stages start released,
+                  so a fall of rst_ni at the start of a run is an edge for every flop
 cycle counter     16 bits, free running from 0 after reset, the cycle_i of every hfh_frame
 commit routing    the commit pulse of hfh_regs goes to the lane that channel_lane_o names for the
                   committed channel
 irq_o             bit r for data ring r, bit 16 for the request ring (CFG.num_rings of hfh_delivery),
                   and the bits of data rings absent from the configuration tied low
 drain pause       the space_ok of the data rings, without the request ring, goes to both hfh_gap
-output gating     aw_valid, w_valid and b_ready of m_axi_o and every irq_o bit are ANDed with the
-                  block reset, so they are low in reset even before the flops behind them have
-                  taken their reset at the first clock edge
 ================  ===================================================================================
 
 hfh_recov sits between the recovery stream and frame 4 (hfh_frame with PORT 4 and RECOVERY 1),
 whose descriptors and beats return to hfh_recov. Its lane buffers feed the recovery inputs of both
 hfh_seq, it exchanges recov_event_o and recov_cmd_i with each lane, and its request flits go to the
 request ring input of hfh_delivery. It sees space_ok_o of ring 16 and the enable of the request
-ring's entry of the ring settings. recovery_tready_o is the ready of hfh_recov ANDed with the block
+ring's entry of the ring settings. recovery_tready_o is the ready of hfh_recov, which is low in
 reset, and frame 4's busy and drop outputs go to hfh_regs with those of the ports.
 
 Ingress

@@ -258,7 +258,7 @@ module hfh #(
       .stat_o               (recov_stat)
   );
 
-  assign recovery_tready_o = recov_tready && rst_n;
+  assign recovery_tready_o = recov_tready;
 
   hfh_frame #(
       .CFG     (CFG),
@@ -477,22 +477,15 @@ module hfh #(
     end
   end
 
-  // Valid, ready and interrupt outputs are gated with the reset, because flops held in reset
-  // from time zero take their reset value only at the first clock edge.
-  always_comb begin
-    m_axi_o = m_axi;
-    m_axi_o.aw_valid = m_axi.aw_valid && rst_n;
-    m_axi_o.w_valid = m_axi.w_valid && rst_n;
-    m_axi_o.b_ready = m_axi.b_ready && rst_n;
-  end
+  assign m_axi_o = m_axi;
 
   // data rings on their own bits, the request ring on bit 16 in every configuration
   always_comb begin
     irq_o = '0;
     for (int unsigned r = 0; r < NumRings; r++) begin
-      irq_o[r] = irq[r] && rst_n;
+      irq_o[r] = irq[r];
     end
-    irq_o[RequestRing] = irq[NumRings] && rst_n;
+    irq_o[RequestRing] = irq[NumRings];
   end
 
   // registers
@@ -555,9 +548,21 @@ module hfh #(
   shape_a :
   assert property (@(posedge clk_i) NumPorts == 4 && NumLanes == 2 && NumRings <= RequestRing);
 
+  // every valid and ready output is low in reset
+  logic mac_ready_in_reset;
+
+  always_comb begin
+    mac_ready_in_reset = 1'b0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      mac_ready_in_reset = mac_ready_in_reset || mac_tready_o[p];
+    end
+  end
+
   quiet_in_reset_a :
-  assert property (@(posedge clk_i) !rst_n |-> !recovery_tready_o && irq_o == '0
-                   && !m_axi_o.aw_valid && !m_axi_o.w_valid && !m_axi_o.b_ready);
+  assert property (@(posedge clk_i) !rst_n |-> !mac_ready_in_reset && !recovery_tready_o
+                   && irq_o == '0 && !m_axi_o.aw_valid && !m_axi_o.w_valid && !m_axi_o.b_ready
+                   && !s_lite_o.aw_ready && !s_lite_o.w_ready && !s_lite_o.b_valid
+                   && !s_lite_o.ar_ready && !s_lite_o.r_valid);
 
   localparam logic [16:0] PresentIrq = 17'((1 << NumRings) - 1) | (17'(1) << RequestRing);
 

@@ -6,7 +6,16 @@ module hfh_reset_sync #(
     output logic rst_no
 );
 
+  // Simulation starts the stages released, so the first fall of rst_ni is also a falling edge of
+  // rst_no and every flop behind it takes its reset at once. A random start at 0 would give them
+  // no edge, and they would keep random values until the first clock edge.
+`ifdef SYNTHESIS
   logic [STAGES-1:0] sync_q;
+`else
+  /* verilator lint_off PROCASSINIT */
+  logic [STAGES-1:0] sync_q = '1;
+  /* verilator lint_on PROCASSINIT */
+`endif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
