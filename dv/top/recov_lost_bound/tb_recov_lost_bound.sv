@@ -84,9 +84,10 @@ module tb_recov_lost_bound;
         serve();
       join_none
 
-      // a long head gap and three single lost positions behind it on every blocked channel
+      // A long head gap and three single lost positions behind it on every blocked channel. The
+      // head is lost on both lines but published, so the server has its messages to answer with.
       for (int c = 0; c < Blocked; c++) begin
-        r.send_range(c, 1, HeadFirst - 1);
+        r.send_range(c, 1, HeadLast, HeadFirst, HeadLast);
         for (longint s = HeadLast + 1; s <= LastPosition; s++)
         r.send(c, s, 1, !lost_behind(s), !lost_behind(s));
       end
@@ -134,15 +135,19 @@ module tb_recov_lost_bound;
       r.wait_idle();
       for (int c = 0; c < Blocked; c++) begin
         channel_counts_t counts;
+        int records;
         r.channel_counts(c, counts);
-        if (counts.lost != LostPerChannel || r.monitor.gap_records[c%Rings][c] != LostPerChannel)
+        records = r.monitor.gap_records[c%Rings][c];
+        if (counts.lost != LostPerChannel || records != LostPerChannel) begin
+          r.show_channel(c);
           fail($sformatf(
                "channel %0d LOST %0d with %0d GAP records, expected %0d",
                c,
                counts.lost,
-               r.monitor.gap_records[c%Rings][c],
+               records,
                LostPerChannel
                ));
+        end
         r.expect_settled(c, "lost behind the head");
       end
       for (int i = 0; i < r.monitor.gap_first.size(); i++)
