@@ -12,6 +12,7 @@ module tb_top_quota_lower;
   localparam int FilledCells = 1024;
   localparam int SettleCycles = 16;
   localparam int WatchCycles = 4000;
+  localparam int FillCycles = 50_000;
 
   bit streaming[64];
   longint next_sequence[64];
@@ -82,9 +83,33 @@ module tb_top_quota_lower;
       stream(channel);
     join_none
 
+    start = h.cycle;
     do begin
       h.wait_cycles(64);
       cells(channel, used, refused);
+      if (h.cycle > start + FillCycles) begin
+        logic [31:0] messages;
+        logic [31:0] gaps;
+        logic [31:0] lost;
+        logic [31:0] state;
+        h.reg_read(h.channel_base(channel) + h.ChannelMessages, messages);
+        h.reg_read(h.channel_base(channel) + h.ChannelGaps, gaps);
+        h.reg_read(h.channel_base(channel) + h.ChannelLost, lost);
+        h.reg_read(h.channel_base(channel) + h.ChannelState, state);
+        fail($sformatf(
+             "%s: CELLS_USED %0d after %0d cycles of holds, short of %0d (REFUSED %0d, MESSAGES %0d, GAPS %0d, LOST %0d, STATE %h, next position %0d)",
+             what,
+             used,
+             h.cycle - start,
+             FilledCells,
+             refused,
+             messages,
+             gaps,
+             lost,
+             state,
+             next_sequence[channel]
+             ));
+      end
     end while (used < FilledCells);
     start = h.cycle;
     used_start = used;
