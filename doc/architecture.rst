@@ -403,12 +403,20 @@ partly delivered, a message with a higher index is a duplicate, because the pack
 by index from the expected message on. A message that continues its port's provisional run is the
 exception (`Packet close`_). A line R message of packet E is compared with the expected index in the
 same way while a gap covers E, so a server that resends a partly delivered packet from message 0
-delivers only the messages from the expected index on. The head gap keeps covering E while packet E is partly delivered, so a lost head gap is
-reported only when the packet is complete. A gap that opens at E in that time, for a run at E + 1,
-only gives that run a slot and is not counted in GAPS. A packet inside a gap is held from its message
-0 as a provisional run and commits into the gap when it closes, except that a one-message packet is
-held at once. A message inside a gap with an index above 0 is refused. A heartbeat at E is delivered
-only while the index is 0.
+delivers only the messages from the expected index on. The head gap keeps covering E while packet
+E is partly delivered. A gap that opens at E in that time, for a run or a heartbeat at E + 1, is not
+counted in GAPS, but its window starts as for any gap, so the wait for the rest of packet E is
+bounded. When the head gap is lost while packet E is partly delivered, because its window expires in
+recovery mode NONE or its recovery ends in loss, the rest of packet E is lost with it. The GAP item
+names the gap's range from E, E moves past the gap with the index back at 0, and the run behind the
+gap drains. Later messages of packet E are then duplicates, and so is the close of a port's run of
+packet E. While messages of packet E wait on the drain list, the draining flag clears once the
+DRAINED report shows that the last message of packet E taken so far has been placed, so the loss
+waits only for the drain. The DRAINED report carries the index of the message it names for this.
+
+A packet inside a gap is held from its message 0 as a provisional run and commits into the gap when
+it closes, except that a one-message packet is held at once. A message inside a gap with an index
+above 0 is refused. A heartbeat at E is delivered only while the index is 0.
 
 A heartbeat at s = E is delivered as a HEARTBEAT item when the channel is not draining and the
 heartbeat-delivered flag is clear, and the flag is cleared whenever E moves. A heartbeat is never

@@ -455,7 +455,7 @@ module hfh_seq_classify
     // a lost head gap of a settled channel is reported by a follow-up event
     kick = (out.state.synced && !out.state.draining && out.state.cutting && settings_i.enable)
         || (out.state.synced && !out.state.draining && out.state.gaps[0].valid && out.state.gaps[0].first == out.state.expected
-        && out.state.gaps[0].state == GAP_LOST && settings_i.enable && (out.state.index == '0 || out.state.switching))
+        && out.state.gaps[0].state == GAP_LOST && settings_i.enable)
         || (out.state.synced && out.state.gaps[0].valid && out.state.gaps[0].first == out.state.expected
         && out.state.gaps[0].state == GAP_SNAP_WAIT && settings_i.enable)
         || (out.state.switching && !out.state.gaps[0].valid && !out.state.draining);

@@ -191,11 +191,13 @@ module hfh_seq_control
             end
           end
         end else if (st.synced && !st.draining && st.gaps[0].valid
-              && st.gaps[0].first == expected && st.gaps[0].state == GAP_LOST
-              && (st.index == '0 || st.switching)) begin
+              && st.gaps[0].first == expected && st.gaps[0].state == GAP_LOST) begin
+          // A lost head gap over a part delivered packet E also ends that packet, so the rest of
+          // it is lost with the gap and its later messages are duplicates.
           emits_item_o      = 1'b1;
           ns.gaps           = remove_gap(st.gaps, 0);
           ns.expected       = st.gaps[1].valid ? st.gaps[1].first : high;
+          ns.index          = '0;
           ns.heartbeat_done = 1'b0;
           if (ns.expected != after) begin
             ns.draining           = 1'b1;

@@ -408,10 +408,18 @@ static void gap_window_start(seq_channel *c, seq_gap *gap, int line) {
   gap->deadline = seq_ticks + c->gap_window;
 }
 
+/* H as hfh_seq keeps it, which stays at E while packet E is part delivered */
+static uint64_t open_base(const seq_channel *c) {
+  if (packet_mode(c) && c->expected_index && c->high == ((c->expected + 1) & mask_of(c)))
+    return c->expected;
+  return c->high;
+}
+
 /* open [H, top) below a position or heartbeat at top, 0 when a fifth gap would be needed */
 static int gap_open_above(seq_channel *c, uint64_t top, int line) {
   uint64_t mask = mask_of(c);
-  if (rel(c, top) <= rel(c, c->high)) return 1;
+  uint64_t base = open_base(c);
+  if (rel(c, top) <= rel(c, base)) return 1;
   if (c->gap_count > 0) {
     seq_gap *tail = &c->gaps[c->gap_count - 1];
     if (((tail->last + 1) & mask) == c->high && tail->state != HFH_REF_SEQ_GAP_LOST) {
@@ -425,10 +433,11 @@ static int gap_open_above(seq_channel *c, uint64_t top, int line) {
   if (c->gap_count == SEQ_GAPS) return 0;
   seq_gap *gap = &c->gaps[c->gap_count++];
   memset(gap, 0, sizeof(*gap));
-  gap->first = c->high;
+  gap->first = base;
   gap->last = (top - 1) & mask;
   gap_window_start(c, gap, line);
-  c->counters[HFH_REF_SEQ_GAPS]++;
+  /* a gap over packet E alone only bounds the wait for the rest of that packet */
+  if (!(c->expected_index && rel(c, top) == 1)) c->counters[HFH_REF_SEQ_GAPS]++;
   if (tracing())
     printf("ref: channel %d gap opened %llu..%llu\n", (int)(c - seq_channels),
            (unsigned long long)gap->first, (unsigned long long)gap->last);
@@ -460,10 +469,12 @@ static void advance(seq_channel *c) {
       c->drain_possible = 1;
       continue;
     }
-    if (c->gap_count && c->expected_index == 0 && c->gaps[0].first == c->expected &&
+    /* a lost head gap also ends a part delivered packet E */
+    if (c->gap_count && c->gaps[0].first == c->expected &&
         c->gaps[0].state == HFH_REF_SEQ_GAP_LOST) {
       emit_gap(c, c->gaps[0].first, c->gaps[0].last);
       c->expected = (c->gaps[0].last + 1) & mask_of(c);
+      c->expected_index = 0;
       gap_remove(c, 0);
       c->heartbeat_done = 0;
       continue;
@@ -638,7 +649,7 @@ static void judge_heartbeat(seq_channel *c, const seq_msg *m) {
     c->heartbeat_done = c->drain_possible ? 2 : 1;
     return;
   }
-  if (rel(c, position) >= half_of(c) || rel(c, position) <= rel(c, c->high)) return;
+  if (rel(c, position) >= half_of(c) || rel(c, position) <= rel(c, open_base(c))) return;
   if (!gap_open_above(c, position, m->line)) return;
   c->high = position;
   advance(c);

@@ -1,5 +1,6 @@
 module tb_seq_judge #(
-    parameter bit PacketRulesOnly = 1'b0
+    parameter bit PacketRulesOnly   = 1'b0,
+    parameter bit DrainLostPartOnly = 1'b0
 );
   import hfh_pkg::*;
   import hfh_ref_seq_pkg::*;
@@ -355,6 +356,67 @@ module tb_seq_judge #(
     bench.own_counters[Ch][RefGaps]     = 1;
   endtask
 
+  // Packet sequencing, line A delivers messages 0 and 1 of packet 2 cut-through once the drain
+  // of the synchronizing packet is done, and breaks off, and line B loses the packet. Packet 3 from line A opens a gap over packet 2 alone, whose window expires
+  // with recovery mode NONE, so the rest of packet 2 is lost, packet 3 drains, and line B's late
+  // copies of packets 2 and 3 are duplicates.
+  task automatic case_lost_part();
+    localparam int Ch = 15;
+    if (bench.skipped("lost part")) return;
+    $display("case lost part of packet E");
+    enable(Ch, 2, RefAb, 3);
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 2, 4, 24, 2));
+    void'(send(60, 0, Ch, LineA, 3, 2));
+    bench.run_phase();
+    bench.settle();
+    bench.ticks(4);
+    bench.begin_phase();
+    void'(send(0, 1, Ch, LineB, 2, 4));
+    void'(send(60, 1, Ch, LineB, 3, 2));
+    void'(send(100, 1, Ch, LineB, 4, 1));
+    bench.run_phase();
+  endtask
+
+  // Packet sequencing, message 0 of packet 4 joins the drain list of packet 3, and the rest of
+  // packet 4 is lost on both lines. The gap that packet 5 opens over packet 4 expires with
+  // recovery mode NONE once the drain has run empty, so packet 4 is reported lost and packet 5
+  // drains.
+  task automatic case_drain_lost_part();
+    localparam int Ch = 16;
+    if (bench.skipped("drain lost part")) return;
+    $display("case lost part of packet E on the drain list");
+    enable(Ch, 2, RefAb, 3);
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    void'(send(20, 0, Ch, LineA, 3, 1));
+    bench.run_phase();
+    bench.neighbour.drain_hold = 1'b1;
+    bench.begin_phase();
+    void'(send(0, 1, Ch, LineB, 2, 1));
+    void'(send(40, 0, Ch, LineA, 4, 3, 24, 1));
+    fork
+      bench.run_phase();
+      begin
+        repeat (300) @(posedge bench.clk);
+        bench.neighbour.drain_hold = 1'b0;
+      end
+    join
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 5, 1));
+    bench.run_phase();
+    bench.settle();
+    bench.ticks(4);
+    bench.begin_phase();
+    void'(send(0, 1, Ch, LineB, 4, 3));
+    void'(send(60, 1, Ch, LineB, 5, 1));
+    void'(send(100, 1, Ch, LineB, 6, 1));
+    bench.run_phase();
+  endtask
+
   // random A/B feeds with skew, loss and different packet boundaries on both lines
   typedef struct {
     int at;
@@ -448,7 +510,13 @@ module tb_seq_judge #(
 
     // seq_packet_rules runs the cases of the two packet sequencing rules alone. The other cases
     // sit in the else branch because this process runs on after $finish until it waits.
-    if (PacketRulesOnly) begin
+    if (DrainLostPartOnly) begin
+      case_drain_lost_part();
+      bench.check_all();
+      bench.summary("seq_drain_lost_part");
+      $display("TEST PASSED");
+      $finish;
+    end else if (PacketRulesOnly) begin
       case_index_ahead();
       case_part_delivered_run();
       bench.check_all();
@@ -473,6 +541,7 @@ module tb_seq_judge #(
     case_recovery_resend();
     case_snapshot_cut();
     case_gap_close_part();
+    case_lost_part();
     bench.check_all();
 
     bench.beat_stall_percent = 10;
