@@ -416,7 +416,11 @@ waits only for the drain. The DRAINED report carries the index of the message it
 
 A packet inside a gap is held from its message 0 as a provisional run and commits into the gap when
 it closes, except that a one-message packet is held at once. A message inside a gap with an index
-above 0 is refused. A heartbeat at E is delivered only while the index is 0.
+above 0 that continues no run is refused. A line R packet inside a gap and away from E is held in the
+same way, in a provisional run of the recovery input that hfh_gap keeps beside the two port runs, and
+it commits into the gap at its close, so a recovered packet is delivered whole. Its message 0 starts
+the run and the message with last_in_packet set closes it (`Packet close`_). A heartbeat at E is
+delivered only while the index is 0.
 
 A heartbeat at s = E is delivered as a HEARTBEAT item when the channel is not draining and the
 heartbeat-delivered flag is clear, and the flag is cleared whenever E moves. A heartbeat is never
@@ -439,9 +443,10 @@ of its packet.
 Packet close
 ~~~~~~~~~~~~
 
-Each port has at most one provisional run at a time in hfh_gap, because a port's packets close in
-order. hfh_gap records the last cell of each message of the port's current packet that it holds in a
-message table per port, so a commit can cut the run at any message without following links. The
+Each port, and in packet sequencing the recovery input, has at most one provisional run at a time
+in hfh_gap, because the packets of one source close in order. hfh_gap records the last cell of each
+message of the source's current packet that it holds in a message table per source, so a commit can
+cut the run at any message without following links. The
 table has one entry for each provisional message that a packet may hold under the limit of the
 interface specification, and the pipeline refuses the packet's provisional messages beyond it.
 
@@ -494,8 +499,10 @@ expected index in the next. If the run holds the end of the packet, E moves to t
 stays and the index moves past the run's last message, so the rest of the packet is taken at E as
 it comes. A run that begins above the expected index is freed, and it is refused while index 0 is
 expected and counted as duplicate otherwise. A close inside a gap commits a run only when it
-starts at message 0 and ends the packet, and refuses it otherwise. A quota refusal of a provisional
-message discards the port's run (GAP_DISCARD), counts the refused message and every discarded one in
+starts at message 0 and ends the packet, and refuses it otherwise. A line R run closes by the same
+rules, and a line R message of another packet or with an index that does not follow the run
+discards the run as an abort does, so the packet stays missing and is requested again. A quota
+refusal of a provisional message discards the port's run (GAP_DISCARD), counts the refused message and every discarded one in
 REFUSED, and refuses the rest of the packet, so the packet stays missing and is recovered whole.
 
 Drain

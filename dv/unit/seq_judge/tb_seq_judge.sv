@@ -1,5 +1,6 @@
 module tb_seq_judge #(
-    parameter bit PacketRulesOnly   = 1'b0,
+    parameter bit PacketRulesOnly = 1'b0,
+    parameter bit RecoveredPacketOnly = 1'b0,
     parameter bit DrainLostPartOnly = 1'b0
 );
   import hfh_pkg::*;
@@ -417,6 +418,57 @@ module tb_seq_judge #(
     bench.run_phase();
   endtask
 
+  // Packet sequencing, line R resends packets into gaps behind the head gap: packet 4 fills the
+  // whole gap [4, 4], packet 6 the bottom of gap [6, 7] and packet 7 the rest of it, each with
+  // several messages. Every recovered packet is delivered whole once line B fills the head gap.
+  task automatic case_recovered_packet();
+    localparam int Ch = 15;
+    longint tag_a[4];
+    longint tag_b;
+    longint tag_r[3];
+    longint position_r[3] = '{4, 6, 7};
+    int count_r[3] = '{3, 2, 2};
+    if (bench.skipped("recovered packet")) return;
+    $display("case recovered packet behind the head gap");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 200);
+    // tags in staging order: line A, line R, then line B
+    for (int p = 0; p < 4; p++) tag_a[p] = bench.next_tag + p;
+    for (int p = 0; p < 3; p++) tag_r[p] = bench.next_tag + 4 + (p == 0 ? 0 : p == 1 ? 3 : 5);
+    tag_b = bench.next_tag + 11;
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_a[0]);
+    expect_item(Ch, RefMessage, LineB, 2, 0, tag_b);
+    expect_item(Ch, RefMessage, LineA, 3, 0, tag_a[1]);
+    for (int k = 0; k < 3; k++) expect_item(Ch, RefMessage, RefLineR, 4, k, tag_r[0] + k);
+    expect_item(Ch, RefMessage, LineA, 5, 0, tag_a[2]);
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, RefLineR, 6, k, tag_r[1] + k);
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, RefLineR, 7, k, tag_r[2] + k);
+    expect_item(Ch, RefMessage, LineA, 8, 0, tag_a[3]);
+
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    void'(send(20, 0, Ch, LineA, 3, 1));
+    void'(send(40, 0, Ch, LineA, 5, 1));
+    void'(send(60, 0, Ch, LineA, 8, 1));
+    bench.run_phase();
+    bench.begin_phase();
+    for (int p = 0; p < 3; p++) begin
+      for (int k = 0; k < count_r[p]; k++)
+      void'(bench.add_recovery(
+          40 * p + 10 * k, Ch, KIND_MESSAGE, SessionOne, position_r[p], k, 24, k == count_r[p] - 1
+      ));
+    end
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 1, Ch, LineB, 2, 1));
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages]  = 12;
+    bench.own_counters[Ch][RefRecovered] = 7;
+    bench.own_counters[Ch][RefGaps]      = 3;
+  endtask
+
   // random A/B feeds with skew, loss and different packet boundaries on both lines
   typedef struct {
     int at;
@@ -514,6 +566,12 @@ module tb_seq_judge #(
       case_drain_lost_part();
       bench.check_all();
       bench.summary("seq_drain_lost_part");
+      $display("TEST PASSED");
+      $finish;
+    end else if (RecoveredPacketOnly) begin
+      case_recovered_packet();
+      bench.check_all();
+      bench.summary("seq_recovered_packet");
       $display("TEST PASSED");
       $finish;
     end else if (PacketRulesOnly) begin
