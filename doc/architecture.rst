@@ -401,12 +401,24 @@ partly delivered, a message with a higher index is a duplicate, because the pack
 by index from the expected message on. A message that continues its port's provisional run is the
 exception (`Packet close`_). A line R message of packet E is compared with the expected index in the
 same way while a gap covers E, so a server that resends a partly delivered packet from message 0
-delivers only the messages from the expected index on. The head gap keeps covering E while packet E is partly delivered, so a lost head gap is
-reported only when the packet is complete. A gap that opens at E in that time, for a run at E + 1,
-only gives that run a slot and is not counted in GAPS. A packet inside a gap is held from its message
-0 as a provisional run and commits into the gap when it closes, except that a one-message packet is
-held at once. A message inside a gap with an index above 0 is refused. A heartbeat at E is delivered
-only while the index is 0.
+delivers only the messages from the expected index on. The head gap keeps covering E while packet
+E is partly delivered. A gap that opens at E in that time, for a run or a heartbeat at E + 1, is not
+counted in GAPS, but its window starts as for any gap, so the wait for the rest of packet E is
+bounded. When the head gap is lost while packet E is partly delivered, because its window expires in
+recovery mode NONE or its recovery ends in loss, the rest of packet E is lost with it. The GAP item
+names the gap's range from E, E moves past the gap with the index back at 0, and the run behind the
+gap drains. Later messages of packet E are then duplicates, and so is the close of a port's run of
+packet E. While messages of packet E wait on the drain list, the draining flag clears once the
+DRAINED report shows that the last message of packet E taken so far has been placed, so the loss
+waits only for the drain. The DRAINED report carries the index of the message it names for this.
+
+A packet inside a gap is held from its message 0 as a provisional run and commits into the gap when
+it closes, except that a one-message packet is held at once. A message inside a gap with an index
+above 0 that continues no run is refused. A line R packet inside a gap and away from E is held in the
+same way, in a provisional run of the recovery input that hfh_gap keeps beside the two port runs, and
+it commits into the gap at its close, so a recovered packet is delivered whole. Its message 0 starts
+the run and the message with last_in_packet set closes it (`Packet close`_). A heartbeat at E is
+delivered only while the index is 0.
 
 A heartbeat at s = E is delivered as a HEARTBEAT item when the channel is not draining and the
 heartbeat-delivered flag is clear, and the flag is cleared whenever E moves. A heartbeat is never
@@ -429,9 +441,10 @@ of its packet.
 Packet close
 ~~~~~~~~~~~~
 
-Each port has at most one provisional run at a time in hfh_gap, because a port's packets close in
-order. hfh_gap records the last cell of each message of the port's current packet that it holds in a
-message table per port, so a commit can cut the run at any message without following links. The
+Each port, and in packet sequencing the recovery input, has at most one provisional run at a time
+in hfh_gap, because the packets of one source close in order. hfh_gap records the last cell of each
+message of the source's current packet that it holds in a message table per source, so a commit can
+cut the run at any message without following links. The
 table has one entry for each provisional message that a packet may hold under the limit of the
 interface specification, and the pipeline refuses the packet's provisional messages beyond it.
 
@@ -484,8 +497,10 @@ expected index in the next. If the run holds the end of the packet, E moves to t
 stays and the index moves past the run's last message, so the rest of the packet is taken at E as
 it comes. A run that begins above the expected index is freed, and it is refused while index 0 is
 expected and counted as duplicate otherwise. A close inside a gap commits a run only when it
-starts at message 0 and ends the packet, and refuses it otherwise. A quota refusal of a provisional
-message discards the port's run (GAP_DISCARD), counts the refused message and every discarded one in
+starts at message 0 and ends the packet, and refuses it otherwise. A line R run closes by the same
+rules, and a line R message of another packet or with an index that does not follow the run
+discards the run as an abort does, so the packet stays missing and is requested again. A quota
+refusal of a provisional message discards the port's run (GAP_DISCARD), counts the refused message and every discarded one in
 REFUSED, and refuses the rest of the packet, so the packet stays missing and is recovered whole.
 
 Drain
