@@ -229,6 +229,7 @@ FORCE:
 # synthesis
 
 include $(MAKEFILE_DIR)syn/synth.mk
+include $(MAKEFILE_DIR)syn/pnr.mk
 
 # formal proofs
 

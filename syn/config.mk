@@ -49,3 +49,14 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
 export MACRO_PLACE_HALO = 2 2
+
+# layout
+# The core is sized from the cell area, and the reset is timed as a data input once the flow has
+# buffered it, so recovery and removal are checked against the synchronized deassertion.
+ifeq ($(HFH_LAYOUT),1)
+  export CORE_UTILIZATION ?= 40
+  export CORE_ASPECT_RATIO ?= 1
+  export CORE_MARGIN ?= 2
+  export PLACE_DENSITY ?= 0.55
+  export HFH_RESET_TIMED = 1
+endif

@@ -2,12 +2,14 @@ set clk_period 3125
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 
 # data ports
-# rst_ni gets no input delay, so no path from it is timed before placement. It is an unbuffered
+# Before placement rst_ni gets no input delay, so no path from it is timed. It is an unbuffered
 # high-fanout net until the reset tree is built, and its deassertion is synchronized in the top by
-# hfh_reset_sync, so recovery and removal are closed after the tree exists.
+# hfh_reset_sync. The layout flow sets HFH_RESET_TIMED, and rst_ni is then timed like a data input,
+# which checks recovery and removal at every flop it reaches.
+set reset_timed [expr {[info exists ::env(HFH_RESET_TIMED)] && $::env(HFH_RESET_TIMED) eq "1"}]
 set data_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if {[get_full_name $port] ne "rst_ni"} {
+  if {$reset_timed || [get_full_name $port] ne "rst_ni"} {
     lappend data_inputs $port
   }
 }
