@@ -36,8 +36,8 @@ The top level hfh is built with every unit and runs end to end: a message travel
 | hfh_ram_1r1w, hfh_ram_sp, hfh_reset_sync | ram_1r1w, ram_sp, reset_sync | pass |
 | hfh_rx_parse | rx_parse, rx_parse_smoke | pass |
 | hfh_frame | frame, frame_smoke | pass |
-| hfh_seq | seq_judge, seq_packet_rules, seq_session, seq_smoke | seq_packet_rules is listed as known failing, the others pass |
-| hfh_gap, hfh_buf | gap, gap_smoke, buf_smoke, buf | buf_smoke is listed as known failing, the others pass |
+| hfh_seq | seq_judge, seq_order, seq_packet_rules, seq_session, seq_smoke, seq_drain_lost_part, seq_recovered_packet | seq_order, seq_drain_lost_part and seq_recovered_packet are listed as known failing, the others pass |
+| hfh_gap, hfh_buf | gap, gap_smoke, buf_smoke, buf | pass |
 | hfh_recov | recov_smoke | pass |
 | hfh_regs | regs_smoke | pass |
 | hfh_fanout | fanout, fanout_smoke | pass |
@@ -68,7 +68,7 @@ make lint test elab
 | elab | Yosys read_slang on each shipped build, failing on a latch, a logic loop, an undriven net or a multiply driven net |
 | format | formats every SystemVerilog file under rtl and dv in place |
 | coverage | merges the line and branch coverage and the cover points that `make test COVERAGE=1` left, reports them by unit and file against the 90% target, names every cover bin never hit, and fails on a miss or on missing data (exclusions with their reasons in dv/coverage_exclusions.txt) |
-| formal | runs the SymbiYosys proofs of dv/formal and fails on any proof that does not pass, including a time-out or an undecided one |
+| formal | runs the SymbiYosys proofs of dv/formal two at a time and fails on any proof that does not pass, including a time-out or an undecided one, unless dv/known_failing.txt lists it as formal-FILE-TASK with its reason |
 | mutants | runs every row of the mutant table |
 | mutants-ci | runs the rows of the units listed in dv/mutants/units_ready.txt |
 | model | runs the protocol models in dv/model (outside CI) |
@@ -76,6 +76,8 @@ make lint test elab
 | synth | synthesizes and times every top of rtl/hfh_full.f, which is the whole block hfh alone, with the OpenROAD flow on ASAP7 (outside CI) |
 | synth-unit | the same for one module, `UNIT=<module>` |
 | synth-check | checks the macro tiling of the RAM wrappers against models of the macros |
+| pnr | lays out every unit of rtl/hfh_pnr.f on its own with the OpenROAD flow on ASAP7 from syn/config.mk and syn/constraints.sdc, at both corners, and tabulates routing, router DRC violations, setup and hold slack at WC and BC, cells and area from each unit's reports, failing on a miss or on a missing report or line (outside CI) |
+| pnr-unit | the same for one module, `UNIT=<module>` |
 | clean | removes build/ |
 
 The shipped builds are rtl/hfh_full.f (the full configuration) and rtl/hfh_pnr.f (16 channels, 4 rings and 1,024 cells, selected by `HFH_PNR`). Both include the shared list rtl/hfh.f. A module that nothing instantiates is linted and elaborated as a top of its own, so every unit is checked before the top level exists.
@@ -97,29 +99,30 @@ dv/mutants/mutants.tsv holds one-line faults that are deliberately planted in a 
 Features not complete:
 
 - Committed channel settings and subscriptions are held in flops in hfh_regs (about 15 kbit at full size) and distributed as arrays, which breaks the rule that an array over 4,096 bits sits behind a RAM wrapper, taken as the sum of a unit's arrays. hfh_recov now keeps its context credit, deadline and retries behind hfh_ram_1r1w, and the fields left in flops take 3,136 bits.
-- `make pnr` and the gate-level checks do not exist yet.
-- make formal proves the hfh_buf cell pool only, bounded at depth 7. The proofs of hfh_ring's publish rule, hfh_fanout's positions and whole packets and hfh_seq's delivery order are not written, and the bound of the hfh_buf link-write queue rests on its overflow assertion. Counting by hand from the neighbours' rules, four link writes into one bank in three cycles running would reach 10 entries against a depth of 8, so the bound needs a rule of the specification on how often hfh_gap links into one bank (found by reasoning, not by a tool run).
+- `make pnr` lays out each unit at the pnr size on its own (see Build and test). It has not completed a unit yet, and the gate-level checks of the synthesized netlist do not exist.
+- make formal proves the hfh_buf cell pool (depth 7), hfh_ring's publish rule (depth 12, which reaches only the first publish after reset, so a ring wrap is out of reach) and hfh_fanout's positions, GAP ranges and whole packets (depth 9), each bounded. hfh_seq has no proof, because a formal top needs its whole neighbourhood and hfh_pkg fixes the sequence width at 64 bits; its delivery order checker runs in seq_order and fails there. The link-write queue proof of hfh_buf fails with a trace: two link writes into one bank in each of eight cycles running overflow the queue of eight, which drains one a cycle, and no rule of the specification bounds how often hfh_gap links into one bank.
+- Packet sequencing with recovery: a line R packet of several messages inside a gap away from E keeps only message 0, because the rule that holds it in a provisional run of the recovery input needs a third provisional run in hfh_gap (seq_recovered_packet). A lost head gap over a partly delivered packet E is reported, and the rest of E is lost with it, except while part of E waits on the drain list, because the DRAINED report of hfh_gap carries no index (seq_drain_lost_part). Both are stated in doc/architecture.rst (Classification) and not built.
 
 Failing tests, listed in dv/known_failing.txt (they run in `make test` and do not fail it):
 
 - delivery_perf, top_latency and top_isolation: the misses below.
-- recov_lost_bound: channel 0 reports LOST 4 with 4 GAP records where the test expects 3, not traced.
-- top_quota_lower: the test reaches its watchdog before its first measurement, not traced. The bound on a lowered reserve or cap is checked by the buf unit test.
-- buf_smoke: its own model of hfh_buf follows the earlier rule for a lowered reserve or cap, which the interface specification replaced.
-- seq_packet_rules: the two packet sequencing rules below are not implemented.
+- recov_lost_bound: channel 0 still reports LOST 4 where the test expects 3. The test's own cause (the server model could not answer a head that was never published) is fixed, and the head is now lost after its second request, most likely because that request timed out before its answer came back (timeout of 3 ticks with 0 retries). Whether the test's timing or hfh_recov is at fault has not been traced.
+- top_quota_lower: the fill stops at 639 of the 1,024 cells the test waits for, with GAPS 4 and REFUSED 26,360, because the channel has used all four gaps, most likely through port frame drops while two back-to-back lines of 24-byte messages offer about 1.25 messages a cycle to one lane (not confirmed from the port drop counters). The bound on a lowered reserve or cap is checked by the buf unit test.
+- seq_order: the delivery order checker fails in the first random round of seq_judge (a message of a channel leaves below the last one of its epoch), while seq_judge, which compares every lane item with the sequencing model, passes on the same rounds. Whether the checker or hfh_seq is wrong has not been traced.
+- seq_recovered_packet and seq_drain_lost_part: the two packet sequencing rules with recovery above.
+- formal-buf-links: the link-write queue overflow above, listed the same way for make formal.
 
 Targets not met and open design points:
 
-- Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings). The stage monitor of the test traces every record and puts the tail in hfh_ring's wait for a write slot: the stage from the hfh_sched choice to the AW handshake has p99.9 372 cycles at 16 rings and 317 at 4, while up to 250 of the 256 bursts are outstanding with a mean of 213 at the AW handshake. At 16 rings hfh_seq (p99.9 141) and hfh_sched (p99.9 116) also wait, which follows from the backlog behind the slots. hfh_rx_parse takes 5 to 7 cycles, hfh_frame 4, lane arbitration at most 2 and hfh_fanout 2. In scratch runs of delivery_perf alone, a limit of 512 bursts together with a 64-entry W queue brings the 16-ring delivery path to p99.9 19, while either change alone makes it worse. That needs the tracker and the W queue behind RAM wrappers and a wider WRITE_LIMIT.BURSTS field, which are not built.
+- Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings). The stage monitor of the test traces every record and puts the tail in hfh_ring's wait for a write slot: the stage from the hfh_sched choice to the AW handshake has p99.9 372 cycles at 16 rings and 317 at 4, while up to 250 of the 256 bursts are outstanding with a mean of 213 at the AW handshake. At 16 rings hfh_seq (p99.9 141) and hfh_sched (p99.9 116) also wait, which follows from the backlog behind the slots. hfh_rx_parse takes 5 to 7 cycles, hfh_frame 4, lane arbitration at most 2 and hfh_fanout 2. In scratch runs of delivery_perf alone, a limit of 512 bursts together with a 64-entry W queue brings the 16-ring delivery path to p99.9 19, while either change alone makes it worse. That needs the tracker and the W queue behind RAM wrappers and a wider WRITE_LIMIT.BURSTS field, which are not built. Traced in delivery_perf at 16 rings, slots are not what records wait for there: about 210 bursts are outstanding on average, the AW channel carries about 0.65 bursts and the W channel 0.87 beats per cycle, and of the cycles that ready rings wait, about 10,200 go to another ring taking the one AW of the cycle, 1,100 to writebacks, 970 to a full W queue and 300 to pacing. A ring's records arrive about 28 cycles apart, so they are seldom packed into one burst. Holding a ring's short burst while an earlier burst of the ring waits for the W channel brought the 16-ring path to p99.9 28 and max 31, with a 32-entry W queue as well to p99.9 28 and max 38, and made delivery_space_credit drop items from its nearly full 4 KiB ring, so it was taken back. After these two attempts the latency target is listed as missed.
 - Isolation: top_isolation grows the p99.9 latency of the unaffected channel and ring pairs from 374 to 386 cycles (12 against 8) with one channel holding a 20,000-message gap and one ring stopped, and its baseline is above 48 cycles. No other pair drops anything. The growth is in the same write slot wait (p99.9 356 without the faults, 365 with them), and every other stage is unchanged.
 - delivery_perf: the delivery path at 16 rings reaches p99.9 30 and max 38 cycles against the 19 of its budget rows (23 and 30 before the free-space publish rule changed, not traced).
-- Timing before placement at 320 MHz (make synth-unit): no unit was timed on this tree. The last figures are hfh_seq -2,328 ps in its classify stage (classify is now split into hfh_seq_classify, hfh_seq_judge, hfh_seq_message and hfh_seq_close, with the same logic depth, and the registered quota exchange with hfh_buf is not built), hfh_buf at the pnr size -1,638 ps on the same-cycle quota answer and -936 ps inside, hfh_gap -873 ps on the flush stop (now registered, not timed), hfh_fanout -783 ps (its queue now precomputes each outcome of a lane write, not timed) and hfh_regs -371 ps. hfh_recov (+345 ps before its credit and RAM changes), hfh_ring (+45 ps before its publish change) and hfh_sched (+1 ps) met timing when last timed.
-- Whole-block synthesis: `make synth` at full size has not finished. Its third attempt reached the coarse synthesis after the hierarchy was kept, in 33 minutes at 670 MB, and was stopped to free the machine for simulation. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes.
-- Area: hfh_regs takes 213,384 cells before placement at full size (make synth-unit): hfh_regs_channel 88,827, hfh_regs_stats 57,194, hfh_regs_global 33,434, hfh_regs_port 14,577 and about 17,400 in the 17 RAM wrappers of the counter copies and the shadow. Moving the committed settings into RAM copies changes the ports that the other units read, and a single statistics RAM is not built.
-- rtl/hfh.sv gates the AXI valid and ready outputs and irq_o with the reset, because unit flops held in reset from time zero take their reset value only at the first edge.
-- Packet sequencing: the specification now settles two corners (doc/architecture.rst, Classification and Packet close): a message above the expected index of an untouched packet E is refused, and a run stays provisional when the other line delivers part of its packet and drains from the expected index at its close. hfh_seq and the sequencing model dv/ref/hfh_ref_seq.c still follow the earlier rules, under which the first message is dropped as a duplicate when E has no gap and the second run is resolved only at its close. An implementation of both made the random rounds of seq_judge differ from the model (channel 32 in round 2, a message where the model releases a heartbeat), which was not traced in time, so it was taken back. seq_packet_rules checks both rules against expected records of its own and fails. A line R message of packet E is delivered at the expected index whenever a gap covers E, without comparing its index, so a server that resends a partly delivered packet from index 0 could deliver messages twice (found by reading, not tested).
-- hfh_recov: a message longer than about 540 bytes, or a channel with packet sequencing, needs retries of at least 1, because only the full-chunk retry carries it. An empty LAST frame falls back to the request timeout when frame 4 cuts a packet before its first descriptor or a request has 31 packets in flight. Requests are picked by context index, so a large request waiting for 88 units can be passed by smaller ones. A close frees its context without comparing its range, which is safe because the snapshot cut no longer reports a slot closed twice (close_frees_its_slot_a covers the closes of hfh_seq_control, not those of hfh_seq_piece). The lost-range confirmation assumes that hfh_seq handles a lane's commands in order.
-- hfh_gap: a flush waits one cycle longer since its stop is registered, and the skip count of a cut assumes that a run holds fewer positions than there are cells.
+- Timing before placement at 320 MHz (make synth-unit): hfh_regs meets it at +650 ps at full size. hfh_gap missed by 972 ps on this tree before its drain hold was registered (from subscription_i to the drain pick, 62 levels), and hfh_fanout by 638 ps before its lane chose the contiguity channel from the sweep register (from a lane's decide_sop_q to the queue's counts), and neither was timed after the change. Two input-to-output paths of hfh_gap cannot meet the even port split of syn/constraints.sdc, which leaves about 5 ps to logic between an input and an output: gap_cmd_i to gap_cmd_ready_o (-288 ps, 5 levels) and cell_link_i to cell_read_cell_o (-144 ps, 4 levels). hfh_seq (-2,328 ps in its classify stage when last timed, with a plan in doc/architecture.rst to split it into two stages with forwarding for back-to-back events of one channel, not built) and hfh_buf at the pnr size (-1,638 ps on the same-cycle quota answer and -936 ps inside) were not timed again, and neither were hfh_recov (+345 ps before its credit and RAM changes), hfh_ring (+45 ps), hfh_sched (+1 ps), hfh_rx_parse and hfh_frame. The registered quota exchange between hfh_seq and hfh_buf is not built.
+- Whole-block synthesis: `make synth` at full size has not finished in four attempts. The furthest, on this tree's predecessor, reached the optimization loop of the fine synthesis (synth -run fine:, after the large modules were kept as their own netlist modules) in 156 minutes at 6.7 GB, and was stopped to free the machine for the CI run. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes.
+- Area: hfh_regs takes 188,775 cells before placement at full size (make synth-unit), down from 213,300: hfh_regs_channel 88,570, hfh_regs_stats 41,664, hfh_regs_global 29,936, hfh_regs_port 9,337 and 17,369 in the 17 RAM wrappers. About 60,000 of them hold the committed channel settings in flops at 4 cells a bit. doc/architecture.rst (hfh_regs) gives the plan field by field: the urgent kinds (32,768 cells) would move to a RAM copy in each hfh_fanout lane, and the arbitration mode, gap window and line timeout (8,704 cells) would travel with the commit to hfh_seq, which changes the ports of those units and is not built. The counter banks keep their view copies, because every statistics source can count in every cycle, so a read scheduled into idle cycles would have no bound.
+- Packet sequencing: the declared loss of the rest of a partly delivered packet E starts only once a gap covers E, so after a partial packet with no later traffic the wait has no bound until the next message or heartbeat. A run above H that does not start at message 0 is committed and drains without its first messages, which only a feed whose packets do not start at index 0 can reach. The sequencing model takes a synchronizing heartbeat as optional, because hfh_seq judges it again after a message of the other port may have moved E. The expected records of the snapshot cut and packet-close cases of seq_judge are written from the specification, because the model has no snapshots and holds a packet inside a gap message by message.
+- hfh_recov: a message longer than about 540 bytes, or a channel with packet sequencing, needs retries of at least 1, because only the full-chunk retry carries it. An empty LAST frame falls back to the request timeout when frame 4 cuts a packet before its first descriptor or a request has 31 packets in flight. Requests are picked by context index, so a large request waiting for 88 units can be passed by smaller ones. A close frees its context without comparing its range, which is safe because the snapshot cut no longer reports a slot closed twice (close_frees_its_slot_a covers the closes of hfh_seq_control, not those of hfh_seq_piece). The lost-range confirmation assumes that hfh_seq handles a lane's commands in order, and it takes a changed answer to its query as a dropped RECOV_LOST, so a gap that shrinks after its lost mark is asked for again, which wastes requests and puts a shorter range in the GAP record (found by reading).
+- hfh_gap: a flush waits one cycle longer since its stop is registered, a subscription change reaches the drain pause one cycle later since the drain hold of each channel is registered, and the skip count of a cut assumes that a run holds fewer positions than there are cells.
 - The bank supply rule of hfh_buf refuses a hold, within its reservation too, when the free cells outside the fullest bank do not cover every granted and unwritten cell of both lanes, so near the total only one lane at a time is granted.
 - The lagging-line rule (doc/protocol.rst, rule 13) is model-checked, but its exception for a down partner line is outside the model and adopts whichever session arrives first.
 - A refused position above four open gaps waits for a later message or heartbeat to open its gap, so a feed that ends while four gaps are open leaves its last positions unnamed until the next heartbeat. A SNAP_BEGIN for a draining channel holds the lane's recovery input until the drain ends.
@@ -128,8 +131,8 @@ Targets not met and open design points:
 - hfh_frame delays a payload beat by 4 to 6 cycles depending on how the payload falls across beats, so first arrival between two copies completing within two cycles of each other is decided inside the block. hfh_frame busy_o, and so COMMIT.PENDING, can stay high across packets while messages under 16 bytes keep its input buffer backed up.
 - The largest record a ring takes is half its size less 32 bytes, and a packet whose flit bound exceeds it is dropped whole, so a 4 KiB ring drops packets of more than 31 flits.
 - The testbench: the stage monitor stamps the arbiter's pick at the port descriptor handshake, takes the hfh_seq verdict and the lane output as one event, infers the fanout queue write from the queue counts, and stamps the hfh_sched choice one cycle late at its registered pop. top_config_change never commits inside one of the channel's own packets. top_reset does not run a MAC reset alone or a recovery source reset alone, because the MAC model cannot cut a frame. recov_close_reuse cannot show that its sweep hit the window between two close reports, which the design no longer has.
-- CI time: `.ci/run` takes about 40 minutes against the half hour aimed at, because the coverage builds, the shared top-level build (about 20 minutes with coverage) and the 30 mutant copies, one of which builds the whole block again for M24, share the eight cores, and top_fairness, top_recovery, top_isolation and top_latency each simulate for several minutes.
-- Coverage: see the coverage row below. Several cover points repeat a branch condition of the RTL, so they drift when the RTL changes, as the sequencing ones did.
+- CI time: `.ci/run` took 53 minutes against the half hour aimed at. The shared top-level build with coverage takes 31 minutes beside the unit builds and the mutant copies, one of which builds the whole block again for M24, whose catching test is recov_snapshot although seq_judge also kills it, and top_fairness, top_recovery, top_isolation and top_latency each simulate for several minutes after it.
+- Coverage: see the coverage row below. The sequencing cover groups are bound to hfh_seq_judge, and their line R rows other than a delivery at E, the commit pieces at the bottom of a gap and splitting a gap, and the refusal for lack of a fifth slot are not hit. Several cover points repeat a branch condition of the RTL, so they drift when the RTL changes.
 - The protocol models were not run again after this tree's changes to the snapshot cut and the lost-range confirmation.
 
 ## Measured results
@@ -150,10 +153,10 @@ Every figure below is from seed 1 unless it says otherwise.
 | back-to-back frames at line rate on both lines of a pair | no drop | 240 frames of 1,478 bytes per line with no drop (top_back_to_back) | test |
 | end to end, one port, one channel, one ring | every record as the model predicts | 1,519 records compared byte for byte with two wraps (top_smoke) | test |
 | protocol models | every state explored, no error, within 300 s each | recovery 638,757 states in 134 s, pipeline 631,135 states in 275 s, on a loaded machine, in an earlier run on a tree before this one's sequencing and recovery changes (not run again) | model |
-| formal proofs | every proof passes, bounded ones with their depth | hfh_buf cell pool at 8 cells, 2 banks and 2 channels: cells handed out plus free equal the total, no cell handed out twice, every bank head free, no channel above its reserve plus cap, bounded at depth 7, passed in 40 s; the other proofs are not written | formal |
-| mutants killed | 30 of 30, at most two waived | 30 rows drawn for 10 units, all run by make mutants in CI: 22 killed, M10, M15, M16 and M30 equivalent (M16 by the Yosys SAT miter of dv/mutants/m16, M15 and M10 by Yosys equivalence runs, M10's on an earlier hfh_fanout_queue and argued for the current one, M30 argued from the widths of its constant), M06 and M19 waived, M23 and M25 (hfh_seq) survive seq_judge, listed as a known shortfall | mutants |
-| line and branch coverage | 90% | met for lines and branches, missed for cover points: 97.2% of lines and 96.3% of branches of rtl/ over every passing test but gap and gap_smoke, which overran the earlier 900 s build limit in that run (hfh_gap alone 87.6% and 90.3% without them); 56 of 138 cover bins never hit, listed as a known shortfall | coverage |
-| timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | not measured on this tree; last figures hfh_recov +345 ps, hfh_ring +45 ps, hfh_sched +1 ps, hfh_fanout -783 ps, hfh_regs -371 ps, hfh_gap -873 ps, hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
-| whole block at full size | synthesized and timed | did not finish (see Known issues) | synth |
-| reduced-size layout, ASAP7 | routed, no DRC violation, no negative setup or hold slack | not run (make pnr does not exist yet) | pnr |
-| CI run time | half an hour on eight cores | missed: 39 minutes from lint to mutants on this machine's 8 cores (make test with coverage 2,021 s beside the mutant copies, lint and elab), in a run on a fresh clone that failed only on the build limit of gap and gap_smoke, raised since; the post-session run has not been timed | .ci/run |
+| formal proofs | every proof passes, bounded ones with their depth | missed: hfh_buf cell pool at 8 cells, 2 banks and 2 channels bounded at depth 7, hfh_ring publish rule at 1 data ring and 8 write slots bounded at depth 12, hfh_fanout positions, GAP ranges and whole packets at 2 channels and 2 rings bounded at depth 9, each passed (10 s, 50 s and 30 s in the last CI run); the hfh_buf link-write queue proof fails with an overflow trace at step 11 of 12 (listed as formal-buf-links); hfh_seq has no proof | formal |
+| mutants killed | 30 of 30, at most two waived | 31 rows for 10 units (30 drawn, M32 placed by hand on the forwarding compare of hfh_regs_stats), all run by make mutants in CI: M23 and M25 are killed by seq_judge's snapshot cut and packet-close cases, M10, M15, M16 and M30 are equivalent (M16 by the Yosys SAT miter of dv/mutants/m16, M15 and M10 by Yosys equivalence runs, M10's on an earlier hfh_fanout_queue and argued for the current one, M30 argued from the widths of its constant), M06 and M19 are waived (M19 moved to the flop that replaced its line in hfh_regs_stats, still argued from the code), the rest killed; eqy was not run for M30, M06 or M19 | mutants |
+| line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.0% of lines and 97.0% of branches of rtl/ over every passing test, unit and top; 33 of 138 cover bins never hit, listed as a known shortfall | coverage |
+| timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_ring +45 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
+| whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues) | synth |
+| reduced-size layout, ASAP7 | routed, no DRC violation, no negative setup or hold slack | not finished: make pnr-unit of hfh_sched at the pnr size had reached global routing after clock tree synthesis when the session's work ended, beside the CI run; no other unit was started | pnr |
+| CI run time | half an hour on eight cores | missed: 53 minutes (3,206 s) from lint to mutants on a fresh clone of this tree on this machine's 8 cores, of which make test with coverage took 2,534 s (the shared top-level build 1,859 s of it), make formal 61 s and make coverage 4 s; a layout of one unit ran beside it on two cores at low priority | .ci/run |
