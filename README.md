@@ -99,7 +99,7 @@ dv/mutants/mutants.tsv holds one-line faults that are deliberately planted in a 
 Features not complete:
 
 - Committed channel settings and subscriptions are held in flops in hfh_regs (about 15 kbit at full size) and distributed as arrays, which breaks the rule that an array over 4,096 bits sits behind a RAM wrapper, taken as the sum of a unit's arrays. hfh_recov now keeps its context credit, deadline and retries behind hfh_ram_1r1w, and the fields left in flops take 3,136 bits.
-- `make pnr` lays out each unit at the pnr size on its own (see Build and test). It has not completed a unit yet, and the gate-level checks of the synthesized netlist do not exist.
+- `make pnr` lays out each unit at the pnr size on its own (see Build and test). It has not completed a unit, so its report script is untried on a finished layout, and the gate-level checks of the synthesized netlist do not exist.
 - make formal proves the hfh_buf cell pool (depth 7), hfh_ring's publish rule (depth 12, which reaches only the first publish after reset, so a ring wrap is out of reach) and hfh_fanout's positions, GAP ranges and whole packets (depth 9), each bounded. hfh_seq has no proof, because a formal top needs its whole neighbourhood and hfh_pkg fixes the sequence width at 64 bits; its delivery order checker runs in seq_order and fails there. The link-write queue proof of hfh_buf fails with a trace: two link writes into one bank in each of eight cycles running overflow the queue of eight, which drains one a cycle, and no rule of the specification bounds how often hfh_gap links into one bank.
 - Packet sequencing with recovery: a line R packet of several messages inside a gap away from E keeps only message 0, because the rule that holds it in a provisional run of the recovery input needs a third provisional run in hfh_gap (seq_recovered_packet). A lost head gap over a partly delivered packet E is reported, and the rest of E is lost with it, except while part of E waits on the drain list, because the DRAINED report of hfh_gap carries no index (seq_drain_lost_part). Both are stated in doc/architecture.rst (Classification) and not built.
 
@@ -158,5 +158,5 @@ Every figure below is from seed 1 unless it says otherwise.
 | line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.0% of lines and 97.0% of branches of rtl/ over every passing test, unit and top; 33 of 138 cover bins never hit, listed as a known shortfall | coverage |
 | timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_ring +45 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
 | whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues) | synth |
-| reduced-size layout, ASAP7 | routed, no DRC violation, no negative setup or hold slack | not finished: make pnr-unit of hfh_sched at the pnr size had reached global routing after clock tree synthesis when the session's work ended, beside the CI run; no other unit was started | pnr |
+| reduced-size layout, ASAP7 | routed, no DRC violation, no negative setup or hold slack | not finished: make pnr-unit of hfh_sched at the pnr size, run on two cores at low priority beside the CI run, passed placement, clock tree synthesis and global routing and was in its first detailed routing pass (1,581 open violations at 70%) when last read, so the report of syn/pnr_report.tcl has not run on a finished layout; no other unit was started | pnr |
 | CI run time | half an hour on eight cores | missed: 53 minutes (3,206 s) from lint to mutants on a fresh clone of this tree on this machine's 8 cores, of which make test with coverage took 2,534 s (the shared top-level build 1,859 s of it), make formal 61 s and make coverage 4 s; a layout of one unit ran beside it on two cores at low priority | .ci/run |
