@@ -158,5 +158,5 @@ Every figure below is from seed 1 unless it says otherwise.
 | line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.0% of lines and 97.0% of branches of rtl/ over every passing test, unit and top; 33 of 138 cover bins never hit, listed as a known shortfall | coverage |
 | timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_ring +45 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
 | whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues) | synth |
-| reduced-size layout, ASAP7 | routed, no DRC violation, no negative setup or hold slack | not finished: make pnr-unit of hfh_sched at the pnr size, run on two cores at low priority beside the CI run, passed placement, clock tree synthesis and global routing and was in its first detailed routing pass (1,581 open violations at 70%) when last read, so the report of syn/pnr_report.tcl has not run on a finished layout; no other unit was started | pnr |
+| reduced-size layout, ASAP7 | routed, no DRC violation, no negative setup or hold slack | not finished: make pnr-unit of hfh_sched at the pnr size, run on two cores at low priority beside the CI run, passed placement, clock tree synthesis and global routing and was in its second detailed routing pass when last read, with 1,581 open violations at 70% of the first pass and 3,973 at 10% of the second, which points at routing congestion at CORE_UTILIZATION 40 and PLACE_DENSITY 0.55, so the report of syn/pnr_report.tcl has not run on a finished layout; no other unit was started | pnr |
 | CI run time | half an hour on eight cores | missed: 53 minutes (3,206 s) from lint to mutants on a fresh clone of this tree on this machine's 8 cores, of which make test with coverage took 2,534 s (the shared top-level build 1,859 s of it), make formal 61 s and make coverage 4 s; a layout of one unit ran beside it on two cores at low priority | .ci/run |
