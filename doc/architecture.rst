@@ -513,14 +513,14 @@ time and round robin over the draining channels, and frees each cell as it is re
 the pipeline one event per run and no slot per item.
 
 While the flag is set, a message at E is appended to the drain list. Each time a channel's drain
-list runs empty, hfh_gap posts a DRAINED event with the last position it placed on the output. The
-list stays open at its null link, and hfh_seq clears the flag only when that position is E - 1, so
-an append that crosses the report continues the same drain instead of being stranded. In packet
-sequencing the flag clears only when the report also flags the end of a packet and no message of
-packet E has been taken, because a report of position E - 1 is sent both after the last message of
-packet E - 1 and after a message inside packet E. An item counts
-as placed when the output mux has taken its last flit, so nothing of the channel can overtake it
-once the flag clears.
+list runs empty, hfh_gap posts a DRAINED event that names the last message it placed on the output
+by its position, index and packet end. The list stays open at its null link, and hfh_seq clears the
+flag only when that message is the last one taken, so an append that crosses the report continues
+the same drain instead of being stranded. In message sequencing that is position E - 1. In packet
+sequencing it is the end of packet E - 1 while no message of packet E has been taken, and message
+index - 1 of packet E once part of packet E has been taken. An item counts as placed when the
+output mux has taken its last flit, so nothing of the channel can overtake it once the flag
+clears.
 
 Items that hfh_seq makes for a draining channel (the GAP item of a lost gap, a SESSION item) are not
 buffered. The step stays recorded in the channel state, and the event that clears the flag posts a
@@ -851,10 +851,12 @@ leaves the run's last position, so the list's last item is sent and reported. As
 this, and that a GAP_DRAIN with skip above 0 opens an empty current list that the engine is not on.
 
 When an item whose last cell was the tail of its list leaves on drain_flit_o, the list is still
-empty, and nothing else of the channel is queued or in flight, the channel's report is set. A report
-becomes one GAP_EVENT_DRAINED event with position set to the list's next position less one, index 0,
-and last_in_packet set in packet sequencing. An append to the current list cancels a report that
-has not yet left, so there is at most one per channel. An append to the pending bank's list leaves
+empty, and nothing else of the channel is queued or in flight, the channel's report is set, and the
+index and packet end of that item are kept with it. A report becomes one GAP_EVENT_DRAINED event
+that names the item. Its position is the list's next position less one, or the next position itself
+after an item inside a packet in packet sequencing, its index is the item's index, and
+last_in_packet is the item's flag in packet sequencing and 0 in message sequencing. An append to
+the current list cancels a report that has not yet left, so there is at most one per channel. An append to the pending bank's list leaves
 the report as it is. Reports and timer expiries take turns at the event output.
 
 Chains to free (PLACE_FREE pieces and discards) enter a queue of 16 jobs. The discard walker follows

@@ -136,6 +136,9 @@ module hfh_gap_drain #(
   logic           [      EpochW-1:0] epoch_q        [NumChannels];
   logic           [       CellW-1:0] skip_q         [NumChannels];
   logic                              report_q       [NumChannels];
+  logic           [      IndexW-1:0] report_index_q [NumChannels];
+  logic                              report_step_q  [NumChannels];
+  logic                              report_last_q  [NumChannels];
 
   // engine
   logic                              active_q;
@@ -520,11 +523,13 @@ module hfh_gap_drain #(
         report_event_q.kind <= GAP_EVENT_DRAINED;
         report_event_q.channel <= channel_field(report_channel);
         report_event_q.slot <= '0;
-        report_event_q.position <= (position_q[report_channel] - One) & position_mask(
+        // the report names the last item placed, which inside a packet leaves the position
+        report_event_q.position <= (position_q[report_channel] -
+            PositionW'(report_step_q[report_channel])) & position_mask(
             profile_i[profile].sequence_bytes
         );
-        report_event_q.index <= '0;
-        report_event_q.last_in_packet <= profile_i[profile].packet_sequencing;
+        report_event_q.index <= report_index_q[report_channel];
+        report_event_q.last_in_packet <= report_last_q[report_channel];
       end
     end
   end
@@ -557,6 +562,9 @@ module hfh_gap_drain #(
         epoch_q[c]      <= '0;
         skip_q[c]       <= '0;
         report_q[c]     <= 1'b0;
+        report_index_q[c] <= '0;
+        report_step_q[c]  <= 1'b0;
+        report_last_q[c]  <= 1'b0;
       end else begin
         logic bank;
         logic [1:0] valid;
@@ -616,7 +624,12 @@ module hfh_gap_drain #(
         end
 
         if (report_set && report_set_channel == ChannelAddrW'(c) && !appended_current) begin
-          report_q[c] <= 1'b1;
+          report_q[c]       <= 1'b1;
+          report_index_q[c] <= out_q[0].flit.item.index;
+          report_step_q[c]  <= !out_q[0].flit.item.packet_mode ||
+              out_q[0].flit.item.last_in_packet;
+          report_last_q[c]  <= out_q[0].flit.item.packet_mode &&
+              out_q[0].flit.item.last_in_packet;
         end else if (emitted) begin
           report_q[c] <= 1'b0;
         end

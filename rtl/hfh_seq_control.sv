@@ -232,10 +232,15 @@ module hfh_seq_control
 
       EV_GAP: begin
         if (event_i.gap_event.kind == GAP_EVENT_DRAINED) begin
-          // In packet sequencing the list has placed everything only once it ended a packet and
-          // no message of packet E has been taken since.
-          if (st.draining && event_i.gap_event.position == ((expected - One) & mask_i)
-              && (!packet_mode_i || (st.index == '0 && event_i.gap_event.last_in_packet))) begin
+          // In packet sequencing the report must name the last message taken, which is the end
+          // of packet E - 1 or, once packet E is part taken, message index - 1 of packet E.
+          if (st.draining && (packet_mode_i
+              ? (event_i.gap_event.last_in_packet && st.index == '0
+              && event_i.gap_event.position == ((expected - One) & mask_i))
+              || (!event_i.gap_event.last_in_packet && st.index != '0
+              && event_i.gap_event.position == expected
+              && event_i.gap_event.index == st.index - IndexW'(1))
+              : event_i.gap_event.position == ((expected - One) & mask_i))) begin
             ns.draining = 1'b0;
           end
         end else if (event_i.gap_event.slot == SlotW'(SessionTimerSlot)) begin

@@ -172,6 +172,8 @@ module tb_gap;
   bit flushed[NumChannels];
   longint drained_last[NumChannels];
   longint reported_last[NumChannels];
+  // position, index and packet end of every drained item, which a report must name
+  bit drained_names[NumChannels][logic [80:0]];
   int drained_count = 0;
   int drain_percent = 100;
   int reports = 0;
@@ -433,6 +435,9 @@ module tb_gap;
           beat_channel[l] = c;
           beat_position[l] = want.origin;
           drained_last[c] = want.position;
+          drained_names[c][{
+            64'(want.position), 16'(want.origin % 5), packet_channel[c] && want.last
+          }] = 1'b1;
           drained_count++;
         end
         if (beat_left[l] == 0) fail("a drain flit outside an item");
@@ -448,6 +453,16 @@ module tb_gap;
         automatic int c = int'(gap_event[l].channel);
         reports++;
         reported_last[c] = longint'(gap_event[l].position);
+        if (!drained_names[c].exists(
+                {gap_event[l].position, gap_event[l].index, gap_event[l].last_in_packet}
+            ))
+          fail($sformatf(
+               "channel %0d report of position %0d index %0d end %0d names no drained item",
+               c,
+               gap_event[l].position,
+               gap_event[l].index,
+               gap_event[l].last_in_packet
+               ));
       end
     end
   end
