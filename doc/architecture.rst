@@ -1932,6 +1932,7 @@ timers                      hfh_gap, each         2 x 160 x 17 bits             
 run pointers                hfh_gap, each         64 x 224 bits                 16 x 224 bits          hfh_ram_1r1w
 message tables              hfh_gap, four each    512 x 14 bits                 same                   hfh_ram_1r1w
 drain list positions        hfh_gap, each         64 x 64 bits                  16 x 64 bits           flops
+drain report fields         hfh_gap, each         64 x 18 bits                  16 x 18 bits           flops
 cells and descriptors       hfh_buf               8 x 2,048 x 620 bits          8 x 128 x 620 bits     hfh_ram_sp
 cell links                  hfh_buf               8 x 2,048 x 14 bits           8 x 128 x 14 bits      hfh_ram_1r1w
 free cell FIFOs             hfh_buf               8 x 2,048 x 11 bits           8 x 128 x 7 bits       hfh_ram_1r1w
