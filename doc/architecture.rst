@@ -286,6 +286,11 @@ the same channel either, so the close is judged before every later message of it
 the whole run were judged in the event of the closing descriptor. This holds for runs of a new
 session id as well, which close into the pending bank without waiting for the change.
 
+The recovery input waits in the same way after a packet-sequenced line R descriptor that ends a
+packet of several messages, and the ports take no descriptor of its channel meanwhile. The recovery
+input also takes no descriptor of a channel whose close a port waits for, and none while port 0
+holds two counts of duplicates (`Packet close`_).
+
 Beats of a port follow its verdicts in order. A delivered message's beats go to the lane output, a
 held message's beats go to hfh_gap, and a dropped message's beats are discarded. Flits of drains
 fill the output cycles that the pipeline's own output leaves free.
@@ -327,7 +332,7 @@ write-backs of the previous two cycles, because the state read is issued two cyc
 classification and hfh_ram_1r1w returns old data on a read during a write. The valid bit of each
 channel's state sits in flops and reset clears it, so a channel whose state was never written reads
 as unsynchronized with epoch 0. The settings loaded at the commit event and the provisional runs of
-the two ports are flops written by stage C.
+the two ports and the recovery input are flops written by stage C.
 
 The quota request is decided apart from the rest of the classification, so quota_o does not depend
 on quota_grant_i in the same cycle, and the classification then takes the grant as given.
@@ -474,10 +479,11 @@ The pipeline sends one GAP_COMMIT command per piece, in position order, through 
 16 entries in hfh_seq, whose room is checked before each event starts and whose overflow an
 assertion checks. Duplicates that a close finds are counted for the run's line one per cycle on the
 port's stat_o entry, in the cycles in which the arbiter drops no counted head of that port. The
+counts of the recovery input's runs go to the entry of port 0 and are counted in DUP_R. The
 arbiter keeps a queue of six such counts per port and stops taking the port's descriptors and
 follow-up closes only while two counts wait, so a close of a long run does not hold its port back
 while its duplicates are counted. An aborted
-descriptor discards the port's provisional run with its effects (GAP_DISCARD), and a packet cut
+descriptor discards the source's provisional run with its effects (GAP_DISCARD), and a packet cut
 before its first descriptor leaves nothing to undo. Opening [H, p) right above a tail gap that ends
 at H - 1 extends that gap instead of taking a slot, unless the tail gap is lost, and an opening that
 needs a fifth slot refuses the piece.
@@ -499,8 +505,11 @@ it comes. A run that begins above the expected index is freed, and it is refused
 expected and counted as duplicate otherwise. A close inside a gap commits a run only when it
 starts at message 0 and ends the packet, and refuses it otherwise. A line R run closes by the same
 rules, and a line R message of another packet or with an index that does not follow the run
-discards the run as an abort does, so the packet stays missing and is requested again. A quota
-refusal of a provisional message discards the port's run (GAP_DISCARD), counts the refused message and every discarded one in
+discards the run as an abort does, so the packet stays missing and is requested again. A line R
+message that follows the run joins it wherever its packet lies, unless it is at E with the expected
+index. The message that discards a run is judged without it, but it is refused where it would start
+a run of its own, because the discard is sent after the event's hold. A quota
+refusal of a provisional message discards the source's run (GAP_DISCARD), counts the refused message and every discarded one in
 REFUSED, and refuses the rest of the packet, so the packet stays missing and is recovered whole.
 
 Drain
@@ -634,14 +643,15 @@ Commands to hfh_gap
 ~~~~~~~~~~~~~~~~~~~
 
 A hold names its target on its first flit, and a GAP_COMMIT names it for the messages first to last
-of the port's run. slot and slot_next carry the bank in bit 2 and the gap slot below it. Commands
-and holds of the current session name the bank of the channel's bank bit, and those of the pending
-bank name the other bank.
+of the source's run. The source is port 0 or 1 as the port field gives it, or the recovery input
+when the recovery field is set. slot and slot_next carry the bank in bit 2 and the gap slot below
+it. Commands and holds of the current session name the bank of the channel's bank bit, and those
+of the pending bank name the other bank.
 
 =================  ==========================================================================================
 Placement          Effect in hfh_gap
 =================  ==========================================================================================
-PLACE_PROVISIONAL  appended to the port's provisional run and its message table
+PLACE_PROVISIONAL  appended to the source's provisional run and its message table
 PLACE_DRAIN        appended to the drain list, and a commit's position is the first position when the list is empty
 PLACE_APPEND       appended to the run behind slot
 PLACE_PREPEND      put in front of the run behind slot
@@ -654,7 +664,7 @@ GAP_DRAIN gives the position of the first item of the run it appends, and skip g
 positions at the head of the run that are dropped instead of drained, which only a snapshot cut
 sets (`Snapshots in the lane`_). GAP_DISCARD with all set frees
 every chain of the channel and stops its timers, and without it, with place PLACE_PROVISIONAL, frees
-the port's provisional run. GAP_TIMER_START and GAP_TIMER_STOP name a gap slot (0 to 3, without
+the source's provisional run. GAP_TIMER_START and GAP_TIMER_STOP name a gap slot (0 to 3, without
 the bank) or the session timer (4). A lost gap's report stops its slot's timer, which may already
 have expired, and an expiry is never applied to a dormant gap. GAP_BANK_SWAP names the bank that
 becomes current and is sent once per session change, after the current drain list has run empty.
@@ -748,9 +758,9 @@ hfh_gap
 hfh_gap keeps the cell chains of a lane. A chain is a list of cells linked in hfh_buf, and hfh_gap
 holds only its head and tail cell. Per channel it holds the run behind each of the eight gap slots
 (slots 0 to 3 in bank 0, 4 to 7 in bank 1) in the run RAM, with the valid bit of each run in flops,
-and two drain lists (bank 0 and bank 1) in flops. Per port it holds one provisional run with its
-message tables, which give the first and the last cell of each message that the run holds. It writes
-held items into hfh_buf, links and unlinks chains on command, streams the current bank's drain list
+and two drain lists (bank 0 and bank 1) in flops. For each source (port 0, port 1 and the recovery
+input) it holds one provisional run with its message tables, which give the first and the last cell
+of each message that the run holds. It writes held items into hfh_buf, links and unlinks chains on command, streams the current bank's drain list
 of each channel onto the lane output, and frees cells as they are read or discarded.
 
 Holds and commands take effect in the order in which they arrive. hfh_seq sends a command only after
@@ -772,14 +782,14 @@ Each flit of a held item is written to its own cell in the cycle after it arrive
 the item's first is linked behind the item's previous cell by the write itself. The first cell is
 linked behind the tail of the target chain by the write when the placement appends to a chain (a
 provisional run, a drain list, PLACE_APPEND and PLACE_JOIN). The item is placed when its last flit
-is written. A GAP_COMMIT places a piece of the port's provisional run in the same way, and its links
+is written. A GAP_COMMIT places a piece of the source's provisional run in the same way, and its links
 go out as link writes. slot and slot_next name runs by gap slot, and the run behind a slot is the
 run that follows that gap.
 
 =================  ======================================================================================================
 Placement          Effect on the runs of the channel
 =================  ======================================================================================================
-PLACE_PROVISIONAL  appended to the port's provisional run, and its first and last cell are entered in the message tables
+PLACE_PROVISIONAL  appended to the source's provisional run, and its first and last cell are entered in the message tables
 PLACE_DRAIN        appended to the drain list of the bank of slot (bit 2), which takes position and epoch if it was empty
 PLACE_APPEND       appended to the run behind slot
 PLACE_PREPEND      put in front of the run behind slot
@@ -791,12 +801,12 @@ PLACE_FREE         freed
 ===============  ====================================================================================================
 Command          Effect
 ===============  ====================================================================================================
-GAP_COMMIT       places messages first to last of the port's provisional run as place says. Messages are numbered
+GAP_COMMIT       places messages first to last of the source's provisional run as place says. Messages are numbered
                  from 0 in the order in which they were held, and the run ends with the commit of its last message
 GAP_DRAIN        appends the run behind slot to the drain list of the slot's bank, with position (the run's first
                  position), skip and epoch taken when the list was empty
-GAP_DISCARD      frees every run and both drain lists of the channel and the provisional runs of its ports (all), or
-                 the port's provisional run (place PLACE_PROVISIONAL), or else the run behind slot
+GAP_DISCARD      frees every run and both drain lists of the channel and the provisional runs of its sources (all),
+                 or the source's provisional run (place PLACE_PROVISIONAL), or else the run behind slot
 GAP_TIMER_START  starts timer slot (0 to 3 gap windows, 4 the session timer) for ticks ticks
 GAP_TIMER_STOP   stops timer slot
 GAP_BANK_SWAP    makes the other bank current and releases its drain list, with position and epoch for its items
@@ -1930,7 +1940,7 @@ arbiter copies              hfh_seq, two each     64 x 145 bits                 
 line-health times           hfh_seq, each         128 x 17 bits                 32 x 17 bits           flops
 timers                      hfh_gap, each         2 x 160 x 17 bits             2 x 40 x 17 bits       hfh_ram_1r1w
 run pointers                hfh_gap, each         64 x 224 bits                 16 x 224 bits          hfh_ram_1r1w
-message tables              hfh_gap, four each    512 x 14 bits                 same                   hfh_ram_1r1w
+message tables              hfh_gap, six each     512 x 14 bits                 same                   hfh_ram_1r1w
 drain list positions        hfh_gap, each         64 x 64 bits                  16 x 64 bits           flops
 drain report fields         hfh_gap, each         64 x 18 bits                  16 x 18 bits           flops
 cells and descriptors       hfh_buf               8 x 2,048 x 620 bits          8 x 128 x 620 bits     hfh_ram_sp

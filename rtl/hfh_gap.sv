@@ -44,12 +44,12 @@ module hfh_gap #(
   localparam int unsigned NumChannels = CFG.num_channels;
   localparam int unsigned ChannelAddrW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
   localparam int unsigned NumRuns = 2 * CFG.max_gaps;
-  localparam int unsigned NumPorts = 2;
+  localparam int unsigned NumSources = 3;
   localparam int unsigned LinkDepth = 3;
   localparam int unsigned LinkCountW = $clog2(LinkDepth + 1);
   localparam int unsigned JobDepth = 16;
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
-  localparam int unsigned AllSteps = NumRuns + 2 + NumPorts;
+  localparam int unsigned AllSteps = NumRuns + 2 + NumSources;
   localparam int unsigned StepW = $clog2(AllSteps + 1);
 
   typedef hfh_chain_t [NumRuns-1:0] runs_t;
@@ -67,10 +67,10 @@ module hfh_gap #(
   logic           [ChannelAddrW-1:0] forward_channel_q;
   runs_t                             forward_word_q;
 
-  // provisional runs, per port
-  logic                              prov_valid         [   NumPorts];
-  hfh_chain_t                        prov               [   NumPorts];
-  logic           [ChannelAddrW-1:0] prov_channel       [   NumPorts];
+  // provisional runs of the two ports and the recovery input
+  logic                              prov_valid         [ NumSources];
+  hfh_chain_t                        prov               [ NumSources];
+  logic           [ChannelAddrW-1:0] prov_channel       [ NumSources];
 
   // drain lists
   logic           [             1:0] list_valid         [NumChannels];
@@ -155,6 +155,10 @@ module hfh_gap #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic [1:0] run_source(input logic port, input logic recovery);
+    return recovery ? 2'd2 : {1'b0, port};
+  endfunction
+
   // run RAM
   hfh_ram_1r1w #(
       .DEPTH(NumChannels),
@@ -230,8 +234,8 @@ module hfh_gap #(
     end else begin
       case (hold_q.place)
         PLACE_PROVISIONAL: begin
-          cell_write_o.link_valid   = prov_valid[hold_q.port];
-          cell_write_o.link_address = prov[hold_q.port].tail;
+          cell_write_o.link_valid   = prov_valid[run_source(hold_q.port, hold_q.recovery)];
+          cell_write_o.link_address = prov[run_source(hold_q.port, hold_q.recovery)].tail;
         end
         PLACE_DRAIN: begin
           cell_write_o.link_valid   = list_valid[place_channel][bank];
@@ -408,7 +412,7 @@ module hfh_gap #(
               tail: list_tail[cmd_channel][b]
           };
         end
-        for (int unsigned p = 0; p < NumPorts; p++) begin
+        for (int unsigned p = 0; p < NumSources; p++) begin
           flush_pending_q[NumRuns+2+p] <= prov_valid[p] && prov_channel[p] == cmd_channel;
           flush_chain_q[NumRuns+2+p]   <= prov[p];
         end
@@ -457,7 +461,7 @@ module hfh_gap #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .hold_valid_i      (apply_hold),
-      .hold_port_i       (place_hold.port),
+      .hold_source_i     (run_source(place_hold.port, place_hold.recovery)),
       .hold_provisional_i(place_hold.place == PLACE_PROVISIONAL),
       .hold_channel_i    (place_channel),
       .hold_head_i       (item_head),

@@ -3,7 +3,7 @@ module hfh_gap_place #(
     localparam int unsigned NumChannels = CFG.num_channels,
     localparam int unsigned ChannelAddrW = (NumChannels > 1) ? $clog2(NumChannels) : 1,
     localparam int unsigned NumRuns = 2 * CFG.max_gaps,
-    localparam int unsigned NumPorts = 2
+    localparam int unsigned NumSources = 3
 ) (
     // last flit of a held item
     input logic                                   hold_valid_i,
@@ -26,8 +26,8 @@ module hfh_gap_place #(
     input logic                                     run_valid_i [NumChannels][NumRuns],
     input logic                [               1:0] list_valid_i[NumChannels],
     input logic                [hfh_pkg::CellW-1:0] list_tail_i [NumChannels][      2],
-    input logic                                     prov_valid_i[   NumPorts],
-    input hfh_pkg::hfh_chain_t                      prov_i      [   NumPorts],
+    input logic                                     prov_valid_i[ NumSources],
+    input hfh_pkg::hfh_chain_t                      prov_i      [ NumSources],
 
     // run RAM write
     output logic                                   run_write_o,
@@ -58,6 +58,10 @@ module hfh_gap_place #(
   function automatic logic [SlotW-1:0] run_of(input logic [SlotW-1:0] slot);
     return slot;
   endfunction
+
+  // port 0, port 1 or the recovery input
+  logic [1:0] cmd_source;
+  assign cmd_source = cmd_i.recovery ? 2'd2 : {1'b0, cmd_i.port};
 
   // a hold's last flit or a commit
   logic                          place_valid;
@@ -248,8 +252,8 @@ module hfh_gap_place #(
             end
             run_write_o = 1'b1;
           end else if (cmd_i.place == PLACE_PROVISIONAL) begin
-            discard_valid_o = prov_valid_i[cmd_i.port];
-            discard_chain_o = prov_i[cmd_i.port];
+            discard_valid_o = prov_valid_i[cmd_source];
+            discard_chain_o = prov_i[cmd_source];
           end else begin
             discard_valid_o = run_valid_i[cmd_channel_i][run_of(cmd_i.slot)];
             discard_chain_o = cmd_word_i[run_of(cmd_i.slot)];

@@ -62,7 +62,7 @@ module hfh_seq
   event_t                                 event_a;
   logic                                   reinject_valid;
   event_t                                 reinject;
-  logic                                   release_port         [          2];
+  logic                                   release_source       [ NumSources];
   logic                                   copy_write;
   logic         [$clog2(NumChannels)-1:0] copy_channel;
   copy_t                                  copy;
@@ -94,7 +94,7 @@ module hfh_seq
   logic                                   dup_valid;
   logic                                   dup_port;
   logic         [           ChannelW-1:0] dup_channel;
-  logic                                   dup_line;
+  hfh_line_e                              dup_line;
   logic         [          RunCountW-1:0] dup_count;
 
   // beats
@@ -129,7 +129,7 @@ module hfh_seq
       .dup_line_i            (dup_line),
       .dup_count_i           (dup_count),
       .reinject_i            (reinject),
-      .release_i             (release_port),
+      .release_i             (release_source),
       .copy_write_i          (copy_write),
       .copy_channel_i        (copy_channel),
       .copy_i                (copy),
@@ -171,7 +171,7 @@ module hfh_seq
       .quota_grant_i         (quota_grant_i),
       .reinject_valid_o      (reinject_valid),
       .reinject_o            (reinject),
-      .release_o             (release_port),
+      .release_o             (release_source),
       .enable_lines_o        (enable_lines),
       .enable_lines_channel_o(enable_lines_channel),
       .job_valid_o           (job_valid),

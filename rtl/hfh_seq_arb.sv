@@ -31,10 +31,10 @@ module hfh_seq_arb
     input  logic                                       dup_valid_i,
     input  logic                                       dup_port_i,
     input  logic                    [    ChannelW-1:0] dup_channel_i,
-    input  logic                                       dup_line_i,
+    input  hfh_pkg::hfh_line_e                         dup_line_i,
     input  logic                    [   RunCountW-1:0] dup_count_i,
     input  hfh_seq_pkg::event_t                        reinject_i,
-    input  logic                                       release_i             [               2],
+    input  logic                                       release_i             [      NumSources],
     // copies written at write-back
     input  logic                                       copy_write_i,
     input  logic                    [ChannelAddrW-1:0] copy_channel_i,
@@ -80,23 +80,24 @@ module hfh_seq_arb
   logic                        copy_written_q   [NumChannels];
   logic         [ChannelW-1:0] blocked_channel_q[          2];
 
-  // Duplicates that closes found, still to be counted, in a queue of batches per port. A batch
+  // Duplicates that closes found, still to be counted, in a queue of batches per port, where
+  // port 0 also takes the batches of the recovery input. A batch
   // is counted one per cycle in the cycles in which the port drops no counted head. The port
   // stops taking descriptors only once two batches wait. A batch reaches the queue from stage U,
   // so the events picked up to the cycle of the stop may add four more, which six entries hold.
   localparam int unsigned DupW = RunCountW + 1;
   localparam int unsigned DupDepth = 6;
   localparam int unsigned DupFillW = $clog2(DupDepth + 1);
-  logic   [               DupW-1:0] dup_pending_q    [            2] [DupDepth];
-  logic   [           ChannelW-1:0] dup_channel_q    [            2] [DupDepth];
-  logic                             dup_line_q       [            2] [DupDepth];
-  logic   [           DupFillW-1:0] dup_fill_q       [            2];
-  logic                             dup_held         [            2];
-  logic                             dup_emit         [            2];
+  logic      [               DupW-1:0] dup_pending_q    [            2] [DupDepth];
+  logic      [           ChannelW-1:0] dup_channel_q    [            2] [DupDepth];
+  hfh_line_e                           dup_line_q       [            2] [DupDepth];
+  logic      [           DupFillW-1:0] dup_fill_q       [            2];
+  logic                                dup_held         [            2];
+  logic                                dup_emit         [            2];
 
   // follow-up events
-  event_t                           reinject_q       [ReinjectDepth];
-  logic   [$clog2(ReinjectDepth):0] reinject_count_q;
+  event_t                              reinject_q       [ReinjectDepth];
+  logic      [$clog2(ReinjectDepth):0] reinject_count_q;
 
   // A SNAP_BEGIN that finds its channel draining comes back as a follow-up, so no recovery item
   // may pass it. Recovery waits until the classify stage has seen it and its follow-up is queued.
@@ -106,22 +107,28 @@ module hfh_seq_arb
   logic                  reinject_pop;
 
   // commits without ready
-  logic [  ChannelW-1:0] commit_q       [CommitDepth];
+  logic [  ChannelW-1:0] commit_q           [CommitDepth];
   logic [     CommitW:0] commit_count_q;
   logic                  commit_pop;
 
   // line health
   logic [     TickW-1:0] tick_count_q;
-  logic                  line_up_q      [NumChannels] [2];
-  logic [     TickW-1:0] line_last_q    [NumChannels] [2];
+  logic                  line_up_q          [NumChannels] [2];
+  logic [     TickW-1:0] line_last_q        [NumChannels] [2];
   logic [LineIndexW-1:0] scan_q;
   logic                  down_valid_q;
   logic [  ChannelW-1:0] down_channel_q;
   logic                  down_line_q;
   logic                  down_pop;
 
+  // the recovery input waits for the close of its packet like a port
+  logic                  recovery_blocks;
+  logic                  recovery_waits;
+  logic                  recovery_blocked_q;
+  logic [  ChannelW-1:0] recovery_channel_q;
+
   // choice
-  logic                  pick_port      [          2];
+  logic                  pick_port          [          2];
   logic                  pick_recovery;
   logic                  pick_gap;
   logic                  pick_recov_cmd;
@@ -235,7 +242,8 @@ module hfh_seq_arb
       // a packet close of the other port is judged before later messages of its channel
       head_pick_ok[p] = head_valid_q[p] && !head_drop[p] && !blocked_q[p] && !other_first
           && (!head_beats[p] || verdict_room_i[p]) && !dup_held[p]
-          && !(blocked_q[other] && blocked_channel_q[other] == head_q[p].channel);
+          && !(blocked_q[other] && blocked_channel_q[other] == head_q[p].channel)
+          && !(recovery_blocked_q && recovery_channel_q == head_q[p].channel);
     end
   end
 
@@ -266,9 +274,29 @@ module hfh_seq_arb
     end else if (recov_cmd_valid_i) begin
       pick_recov_cmd = 1'b1;
     end else if (recovery_desc_valid_i && snap_quiet_q == '0 && reinject_count_q == '0
+        && !recovery_blocked_q && !recovery_waits && !dup_held[0]
         && (recovery_desc_i.kind inside {KIND_HEARTBEAT, KIND_NONE, KIND_SNAP_BEGIN, KIND_SNAP_END}
         || verdict_room_i[SourceRecovery])) begin
       pick_recovery = 1'b1;
+    end
+  end
+
+  // A packet-sequenced line R packet of several messages closes in a follow-up event, which the
+  // recovery input waits for, and it waits for the close of a port's packet of its channel.
+  assign recovery_waits = (blocked_q[0] && blocked_channel_q[0] == recovery_desc_i.channel)
+      || (blocked_q[1] && blocked_channel_q[1] == recovery_desc_i.channel);
+  assign recovery_blocks = recovery_desc_i.kind == KIND_MESSAGE && recovery_desc_i.packet_mode
+      && recovery_desc_i.last_in_packet && !recovery_desc_i.first_in_packet;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recovery_blocked_q <= 1'b0;
+      recovery_channel_q <= '0;
+    end else if (pick_recovery && recovery_blocks) begin
+      recovery_blocked_q <= 1'b1;
+      recovery_channel_q <= recovery_desc_i.channel;
+    end else if (release_i[SourceRecovery]) begin
+      recovery_blocked_q <= 1'b0;
     end
   end
 
@@ -344,6 +372,7 @@ module hfh_seq_arb
       event_o.channel   = recovery_desc_i.channel;
       event_o.source    = SourceRecovery;
       event_o.has_beats = recovery_desc_i.kind inside {KIND_MESSAGE, KIND_SNAP_MESSAGE};
+      event_o.blocking  = recovery_blocks;
       event_o.verdict   = verdict_tail_i[SourceRecovery];
     end else begin
       event_valid_o = 1'b0;
@@ -397,8 +426,9 @@ module hfh_seq_arb
       if (dup_emit[p]) begin
         stat_valid_o[p]   = 1'b1;
         stat_o[p].channel = dup_channel_q[p][0];
-        stat_o[p].dup_a   = !dup_line_q[p][0];
-        stat_o[p].dup_b   = dup_line_q[p][0];
+        stat_o[p].dup_a   = dup_line_q[p][0] == LINE_A;
+        stat_o[p].dup_b   = dup_line_q[p][0] == LINE_B;
+        stat_o[p].dup_r   = dup_line_q[p][0] == LINE_R;
       end
     end
   end

@@ -250,6 +250,7 @@ module hfh_seq_classify
       base.command[k].channel = event_i.channel;
       base.command[k].epoch   = cs.epoch;
       base.command[k].port    = event_i.source[0];
+      base.command[k].recovery = event_i.source == SourceRecovery;
       base.command[k].slot    = {cs_bank, GapW'(0)};
     end
     base.recov.channel   = event_i.channel;

@@ -163,7 +163,9 @@ module hfh_seq_close
         out.recov_valid = piece.recov_valid;
         out.recov       = piece.recov;
       end
-      out.state.carried[run_i.line==LINE_B] = 1'b1;
+      if (run_i.line != LINE_R) begin
+        out.state.carried[run_i.line==LINE_B] = 1'b1;
+      end
       out.run.cursor = run_i.cursor + taken;
       if (out.run.cursor >= run_i.count) begin
         out.run    = '0;

@@ -24,7 +24,7 @@ module hfh_seq_core
     input logic quota_grant_i,
     output logic reinject_valid_o,
     output hfh_seq_pkg::event_t reinject_o,
-    output logic release_o[2],
+    output logic release_o[NumSources],
     output logic enable_lines_o,
     output logic [ChannelAddrW-1:0] enable_lines_channel_o,
     // stage U
@@ -44,7 +44,7 @@ module hfh_seq_core
     output logic dup_valid_o,
     output logic dup_port_o,
     output logic [ChannelW-1:0] dup_channel_o,
-    output logic dup_line_o,
+    output hfh_pkg::hfh_line_e dup_line_o,
     output logic [RunCountW-1:0] dup_count_o,
     // stage W
     output logic copy_write_o,
@@ -98,7 +98,9 @@ module hfh_seq_core
   logic                             fwd_b2_c_q;
   logic                             known_q            [NumChannels];
   settings_t                        settings_q         [NumChannels];
-  run_t                             run_q              [          2];
+  // provisional runs of the two ports and, in packet sequencing, of the recovery input
+  run_t                             run_q              [ NumSources];
+  logic             [          1:0] run_c;
 
   // classify outputs
   chan_state_t                      next_state;
@@ -120,6 +122,7 @@ module hfh_seq_core
   logic                             dup_valid;
   logic             [RunCountW-1:0] dup_count;
   logic                             port_event;
+  logic                             run_event;
   logic                             other_down;
   logic             [ ChannelW-1:0] channel_c;
 
@@ -218,8 +221,10 @@ module hfh_seq_core
   end
 
   assign port_event = event_c_q.source != SourceRecovery && event_c_q.source != SourceLane;
+  assign run_event = event_c_q.source != SourceLane;
+  assign run_c = event_c_q.source == SourceRecovery ? 2'd2 : {1'b0, event_c_q.source[0]};
   assign other_down = !line_up_i[channel_c[ChannelAddrW-1:0]][!(event_c_q.kind == EV_CLOSE
-      ? run_q[event_c_q.source[0]].line == LINE_B : event_c_q.message.line == LINE_B)];
+      ? run_q[run_c].line == LINE_B : event_c_q.message.line == LINE_B)];
 
   hfh_seq_classify u_classify (
       .clk_i           (clk_i),
@@ -233,7 +238,7 @@ module hfh_seq_core
       .packet_mode_i   (packet_mode_c_q),
       .tick_count_i    (tick_count_q),
       .other_down_i    (other_down),
-      .run_i           (run_q[event_c_q.source[0]]),
+      .run_i           (run_q[run_c]),
       .time_i          (time_i),
       .channel_cfg_i   (channel_cfg_i[channel_c[ChannelAddrW-1:0]]),
       .quota_grant_i   (quota_grant_i),
@@ -265,7 +270,7 @@ module hfh_seq_core
   assign enable_lines_channel_o = channel_c[ChannelAddrW-1:0];
 
   always_comb begin
-    for (int unsigned p = 0; p < 2; p++) begin
+    for (int unsigned p = 0; p < NumSources; p++) begin
       release_o[p] = release_c && event_c_q.source == SourceW'(p);
     end
   end
@@ -276,20 +281,21 @@ module hfh_seq_core
       for (int unsigned c = 0; c < NumChannels; c++) begin
         settings_q[c] <= '0;
       end
-      run_q[0] <= '0;
-      run_q[1] <= '0;
+      for (int unsigned p = 0; p < NumSources; p++) begin
+        run_q[p] <= '0;
+      end
     end else begin
       if (valid_c_q && settings_write) begin
         settings_q[channel_c[ChannelAddrW-1:0]] <= settings_next;
         // a disabled channel loses the runs that have not started to close
-        for (int unsigned p = 0; p < 2; p++) begin
+        for (int unsigned p = 0; p < NumSources; p++) begin
           if (!settings_next.enable && run_q[p].channel == channel_c && !run_q[p].closing) begin
             run_q[p] <= '0;
           end
         end
       end
-      if (valid_c_q && run_write && port_event) begin
-        run_q[event_c_q.source[0]] <= next_run;
+      if (valid_c_q && run_write && run_event) begin
+        run_q[run_c] <= next_run;
       end
     end
   end
@@ -311,7 +317,7 @@ module hfh_seq_core
       recov_valid_o   <= valid_c_q && recov_valid;
       stat_valid_o    <= valid_c_q && stat_valid;
       commit_done_o   <= valid_c_q && commit_done;
-      dup_valid_o     <= valid_c_q && dup_valid && port_event;
+      dup_valid_o     <= valid_c_q && dup_valid && run_event;
     end
   end
 
@@ -323,7 +329,7 @@ module hfh_seq_core
     command_o         <= command;
     dup_port_o        <= event_c_q.source[0];
     dup_channel_o     <= channel_c;
-    dup_line_o        <= run_q[event_c_q.source[0]].line == LINE_B;
+    dup_line_o        <= run_q[run_c].line;
     dup_count_o       <= dup_count;
     recov_o           <= recov;
     stat_o            <= stat;
@@ -406,15 +412,21 @@ module hfh_seq_core
       && fwd_b1_c_q == (valid_b1_q && channel_b1_q == channel_c)
       && fwd_b2_c_q == (valid_b2_q && channel_b2_q == channel_c));
 
-  close_from_port_a :
+  close_from_run_source_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_c_q && event_c_q.kind == EV_CLOSE |-> port_event);
+      valid_c_q && event_c_q.kind == EV_CLOSE |-> run_event);
 
   run_one_channel_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_c_q && port_event && event_c_q.kind == EV_MESSAGE
-      && run_q[event_c_q.source[0]].open && !event_c_q.message.first_in_packet
-      |-> run_q[event_c_q.source[0]].channel == channel_c);
+      && run_q[run_c].open && !event_c_q.message.first_in_packet
+      |-> run_q[run_c].channel == channel_c);
+
+  // the recovery input keeps a run only in packet sequencing
+  recovery_run_packet_mode_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_c_q && run_write && event_c_q.source == SourceRecovery && next_run.open
+      |-> packet_mode_c_q);
 
   gaps_sorted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -46,6 +46,8 @@ module hfh_seq_judge
   logic                           run_break;
   logic                           run_continues;
   logic                           run_next;
+  logic                           run_follows;
+  logic                           run_drop;
   logic                           recovery_dup;
   packet_action_e                 packet_action;
   packet_action_e                 judge;
@@ -76,25 +78,33 @@ module hfh_seq_judge
       && !(st.previous_valid && message.session == st.previous)
       && !(st.hold && message.session != st.pending) && !lagging;
 
-  // A message at E is never provisional. Every position of the port's run lies below it then,
-  // so the run is discarded as duplicate and the rest of the packet is judged afresh.
-  assign run_cut = is_port && (run_i.open || run_i.refusing) && run_i.channel == event_i.channel
-      && st.synced && message.kind == KIND_MESSAGE && message.session == st.session
-      && message.line != LINE_R && region == REGION_AT_E
-      && (!packet_mode_i || message.index == st.index);
+  // A message at E is never provisional. Every position of the source's run lies below it then,
+  // so the run is discarded as duplicate and the rest of the packet is judged afresh. A run of
+  // the recovery input is cut so only by the message that follows it.
+  assign run_cut = run_active && st.synced && message.kind == KIND_MESSAGE
+      && message.session == st.session && region == REGION_AT_E
+      && (!packet_mode_i || message.index == st.index) && (is_port || run_follows);
   // A message that skips a position of the run (its predecessor was dropped as a duplicate) is
   // judged as usual unless it would be provisional, and the run still closes with the packet.
-  assign run_active = is_port && (run_i.open || run_i.refusing) && run_i.channel == event_i.channel;
+  assign run_active = (run_i.open || run_i.refusing) && run_i.channel == event_i.channel;
   // In packet sequencing a run stays provisional while its packet lies in a gap, at or above H,
   // or at E with the expected index still ahead of the message, also once packet E is part
   // delivered. Its close then drains it from the expected index.
-  assign run_break = run_active && run_i.open && !run_i.refusing && !run_cut && st.synced
+  assign run_break = is_port && run_active && run_i.open && !run_i.refusing && !run_cut
+      && st.synced
       && message.kind == KIND_MESSAGE && message.session == st.session && message.line != LINE_R
       && (packet_mode_i ? region == REGION_DUP
         || (region == REGION_AT_E && (message.index < st.index || !run_next))
         : message.position != ((run_i.first + PositionW'(run_i.count)) & mask_i)
         && region != REGION_ABOVE);
-  assign run_continues = run_active && !run_cut && !run_break;
+  assign run_continues = run_active && !run_cut && !run_break && !run_drop;
+
+  // A line R message that does not follow the recovery run discards the run as an abort does,
+  // and is judged without it.
+  assign run_follows = message.session == st.session && (run_i.refusing
+      ? (message.position & mask_i) == run_i.first && !message.first_in_packet : run_next);
+  assign run_drop = !is_port && (run_i.open || run_i.refusing) && message.kind == KIND_MESSAGE
+      && !run_cut && !(run_active && run_follows);
 
   // the message that extends the port's run
   assign run_next = packet_mode_i
@@ -123,7 +133,8 @@ module hfh_seq_judge
       REGION_ABOVE: packet_action = message.last_in_packet ? PACKET_PIECE : PACKET_RUN;
       default: packet_action = PACKET_DUP;
     endcase
-    if (run_break && packet_action == PACKET_RUN) begin
+    // the discard of a dropped run follows the event's hold, so no new run can start here
+    if ((run_break || run_drop) && packet_action == PACKET_RUN) begin
       packet_action = PACKET_REFUSE;
     end
   end
@@ -149,8 +160,9 @@ module hfh_seq_judge
 
   // the judgment of a message of the current session that does not continue a run
   always_comb begin
-    // a line R message at E is compared with the expected index like a port's message
-    if (packet_mode_i && (message.line != LINE_R || region == REGION_AT_E)) begin
+    // a line R message is judged like a port's message, and inside a gap away from E its packet
+    // starts a run of the recovery input
+    if (packet_mode_i) begin
       judge = packet_action;
     end else begin
       case (region)
@@ -202,6 +214,7 @@ module hfh_seq_judge
     judge_o.run_break     = run_break;
     judge_o.run_continues = run_continues;
     judge_o.run_next      = run_next;
+    judge_o.run_drop      = run_drop;
     judge_o.recovery_dup  = recovery_dup;
     judge_o.packet_step   = packet_step;
     judge_o.gap_counted   = gap_counted;

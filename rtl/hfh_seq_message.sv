@@ -66,7 +66,7 @@ module hfh_seq_message
     if (!settings_i.enable || !judged.line_used) begin
       // ignored and not counted
     end else if (message.aborted || message.kind == KIND_NONE) begin
-      if (judged.is_port && run_i.open && run_i.count != '0) begin
+      if (run_i.open && run_i.count != '0) begin
         out.command_valid[0]   = 1'b1;
         out.command[0].op      = GAP_DISCARD;
         out.command[0].place   = PLACE_PROVISIONAL;
@@ -74,7 +74,7 @@ module hfh_seq_message
         out.command[0].channel = run_i.channel;
       end
       out.run       = '0;
-      out.run_write = judged.is_port;
+      out.run_write = 1'b1;
     end else if (message.kind == KIND_HEARTBEAT) begin
       if (message.line == LINE_R) begin
         // dropped uncounted
@@ -276,13 +276,13 @@ module hfh_seq_message
           out.run.channel = event_i.channel;
           out.run.line    = message.line;
           out.run.session = message.session;
+          out.run.first   = message.position & mask_i;
+          out.run.index   = message.index;
           out.run_write   = 1'b1;
           if (quota_grant_i) begin
             hold          = 1'b1;
             out.job.place = PLACE_PROVISIONAL;
             out.run.open  = 1'b1;
-            out.run.first = message.position & mask_i;
-            out.run.index = message.index;
             out.run.count = RunCountW'(1);
           end else begin
             refused          = 1'b1;
@@ -335,6 +335,14 @@ module hfh_seq_message
         out.recov_valid = piece.recov_valid;
         out.recov       = piece.recov;
       end
+    end
+    if (judged.run_drop) begin
+      out.command_valid[2]   = run_i.open && run_i.count != '0;
+      out.command[2].op      = GAP_DISCARD;
+      out.command[2].place   = PLACE_PROVISIONAL;
+      out.command[2].channel = run_i.channel;
+      out.run                = '0;
+      out.run_write          = 1'b1;
     end
     if (judged.run_break && message.last_in_packet) begin
       out.run            = run_i;

@@ -186,7 +186,7 @@ package hfh_seq_pkg;
     logic [MarkW-1:0]      mark;
   } command_t;
 
-  // provisional run of one port
+  // provisional run of one port or of the recovery input
   typedef struct packed {
     logic                          open;
     logic                          refusing;
@@ -245,6 +245,7 @@ package hfh_seq_pkg;
     logic                          run_break;
     logic                          run_continues;
     logic                          run_next;
+    logic                          run_drop;
     logic                          recovery_dup;
     logic                          packet_step;
     logic                          gap_counted;

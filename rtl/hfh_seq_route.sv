@@ -190,6 +190,7 @@ module hfh_seq_route
     hold_o.place     = job.place;
     hold_o.channel   = job.item.channel;
     hold_o.port      = job.port;
+    hold_o.recovery  = job.source == SourceRecovery;
     hold_o.slot      = job.slot;
     hold_o.slot_next = job.slot_next;
     hold_o.epoch     = job.item.epoch;

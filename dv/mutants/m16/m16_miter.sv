@@ -18,22 +18,22 @@ module m16_miter
     input logic [NumChannels*NumRuns-1:0] run_valid_flat,
     input logic [NumChannels*2-1:0] list_valid_flat,
     input logic [NumChannels*2*CellW-1:0] list_tail_flat,
-    input logic [1:0] prov_valid_flat,
-    input hfh_chain_t [1:0] prov_flat,
+    input logic [2:0] prov_valid_flat,
+    input hfh_chain_t [2:0] prov_flat,
     output logic ok
 );
   logic run_valid[NumChannels][NumRuns];
   logic [1:0] list_valid[NumChannels];
   logic [CellW-1:0] list_tail[NumChannels][2];
-  logic prov_valid[2];
-  hfh_chain_t prov[2];
+  logic prov_valid[3];
+  hfh_chain_t prov[3];
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
       for (int r = 0; r < NumRuns; r++) run_valid[c][r] = run_valid_flat[c*NumRuns+r];
       list_valid[c] = list_valid_flat[c*2+:2];
       for (int b = 0; b < 2; b++) list_tail[c][b] = list_tail_flat[(c*2+b)*CellW+:CellW];
     end
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < 3; p++) begin
       prov_valid[p] = prov_valid_flat[p];
       prov[p] = prov_flat[p];
     end

@@ -183,11 +183,12 @@ module tb_gap;
   typedef item_t chain_t[$];
 
   chain_t runs[NumChannels][4];
-  chain_t provisional[NumChannels][2];
+  // provisional runs of port 0, port 1 and the recovery input
+  chain_t provisional[NumChannels][3];
 
   // drivers: one hold or command at a time per lane
   task automatic send_hold(input int lane, input hfh_place_e place, input int channel,
-                           input bit port, input int slot, input int slot_next, input int epoch,
+                           input int source, input int slot, input int slot_next, input int epoch,
                            input longint position, input int length, input bit first = 1'b1,
                            input bit last = 1'b1);
     int flits = flits_of(length);
@@ -197,7 +198,8 @@ module tb_gap;
       hold[lane] = '0;
       hold[lane].place = place;
       hold[lane].channel = ChannelW'(channel);
-      hold[lane].port = port;
+      hold[lane].port = source == 1;
+      hold[lane].recovery = source == 2;
       hold[lane].slot = SlotW'(slot);
       hold[lane].slot_next = SlotW'(slot_next);
       hold[lane].epoch = EpochW'(epoch);
@@ -287,30 +289,31 @@ module tb_gap;
     runs[channel][slot].push_back(item_of(position, 1, length));
   endtask
 
-  task automatic hold_provisional(input int channel, input bit port, input int epoch,
+  task automatic hold_provisional(input int channel, input int source, input int epoch,
                                   input longint position, input int length);
-    send_hold(lane_of(channel), PLACE_PROVISIONAL, channel, port, 0, 0, epoch, position, length);
-    provisional[channel][port].push_back(item_of(position, epoch, length));
+    send_hold(lane_of(channel), PLACE_PROVISIONAL, channel, source, 0, 0, epoch, position, length);
+    provisional[channel][source].push_back(item_of(position, epoch, length));
   endtask
 
   // the provisional run goes to the drain list, numbered from the commit's position
-  task automatic commit_to_drain(input int channel, input bit port, input int epoch,
+  task automatic commit_to_drain(input int channel, input int source, input int epoch,
                                  input longint position);
     hfh_gap_cmd_t command = command_of(GAP_COMMIT, channel, 0, epoch);
-    int count = provisional[channel][port].size();
-    command.port = port;
+    int count = provisional[channel][source].size();
+    command.port = source == 1;
+    command.recovery = source == 2;
     command.place = PLACE_DRAIN;
     command.first = '0;
     command.last = ProvisionalW'(count - 1);
     command.position = PositionW'(position);
     send_command(lane_of(channel), command);
     for (int i = 0; i < count; i++) begin
-      item_t item = provisional[channel][port][i];
+      item_t item = provisional[channel][source][i];
       item.position = position + i;
       item.epoch = epoch;
       due[channel].push_back(item);
     end
-    provisional[channel][port].delete();
+    provisional[channel][source].delete();
   endtask
 
   task automatic drain_run(input int channel, input int slot, input int epoch,
@@ -369,7 +372,7 @@ module tb_gap;
     flushed[channel] = 1;
     in_flight_allowance[channel] = QueuedItems;
     for (int s = 0; s < 4; s++) runs[channel][s].delete();
-    for (int p = 0; p < 2; p++) provisional[channel][p].delete();
+    for (int p = 0; p < 3; p++) provisional[channel][p].delete();
   endtask
 
   // drained items against the model
@@ -436,7 +439,7 @@ module tb_gap;
           beat_position[l] = want.origin;
           drained_last[c] = want.position;
           drained_names[c][{
-            64'(want.position), 16'(want.origin % 5), packet_channel[c] && want.last
+            64'(want.position), 16'(want.origin%5), packet_channel[c]&&want.last
           }] = 1'b1;
           drained_count++;
         end
@@ -482,7 +485,7 @@ module tb_gap;
     for (int c = 0; c < NumChannels; c++) begin
       int held = 0;
       for (int s = 0; s < 4; s++) foreach (runs[c][s][i]) held += flits_of(runs[c][s][i].length);
-      for (int p = 0; p < 2; p++)
+      for (int p = 0; p < 3; p++)
       foreach (provisional[c][p][i]) held += flits_of(provisional[c][p][i].length);
       if (int'(channel_cells[c]) != held)
         fail($sformatf(
@@ -587,7 +590,7 @@ module tb_gap;
         for (int i = 0; i < 6; i++) hold_to_drain(c, 5 + c, base + i, 1 + $urandom_range(0, 200));
         for (int i = 0; i < 3; i++) hold_to_run(c, 2, base + 20 + i, 1 + $urandom_range(0, 150));
       end
-      hold_provisional(victim, 1, 5 + victim, base + 40, 64);
+      hold_provisional(victim, 1 + round % 2, 5 + victim, base + 40, 64);
       hold_provisional(other, 0, 5 + other, base + 40, 130);
       repeat (round * 3) @(negedge clk);
       flush(victim);
@@ -614,8 +617,8 @@ module tb_gap;
       automatic int epoch = epochs[k];
       automatic int channel = 4 + LaneChannels * (k % 2);
       for (int i = 0; i < 3; i++)
-      hold_provisional(channel, k % 2, 200 - epoch, base + 50 + i, 40 + 70 * i);
-      commit_to_drain(channel, k % 2, epoch, base);
+      hold_provisional(channel, k % 3, 200 - epoch, base + 50 + i, 40 + 70 * i);
+      commit_to_drain(channel, k % 3, epoch, base);
       settle($sformatf("commit to the drain list, epoch %0d", epoch));
       expect_report(channel, base + 2);
       base += 100;

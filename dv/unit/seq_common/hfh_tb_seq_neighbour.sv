@@ -45,7 +45,7 @@ module hfh_tb_seq_neighbour
     logic [BeatW-1:0] beats[$];
   endclass
 
-  // one packet's provisional messages on one port, numbered from 0
+  // one packet's provisional messages of one source, numbered from 0
   class message_table;
     held_item entry[TableDepth];
     bit resolved[TableDepth];
@@ -87,8 +87,10 @@ module hfh_tb_seq_neighbour
   longint ticks = 0;
 
   held_item committed[key_t];
-  message_table tables[2][$];
-  int command_table[2];
+  // sources: the two ports, then the recovery input
+  localparam int Sources = 3;
+  message_table tables[Sources][$];
+  int command_table[Sources];
   drain_list lists[Channels][$];
   bit current_bank[Channels];
 
@@ -106,13 +108,17 @@ module hfh_tb_seq_neighbour
 
   held_item hold_current;
   bit hold_provisional;
-  int hold_port;
+  int hold_source;
 
   held_item drain_current;
   drain_list drain_owner;
   int drain_flit;
   int drain_pause;
   int drain_turn = 0;
+
+  function automatic int source_of(input logic port, input logic recovery);
+    return recovery ? 2 : int'(port);
+  endfunction
 
   function automatic void fail(input string message);
     $display("TEST FAILED: neighbour model, cycle %0d: %s", cycle, message);
@@ -283,7 +289,7 @@ module hfh_tb_seq_neighbour
       fail($sformatf("message range %0d to %0d", first, last));
     if ($test$plusargs("trace"))
       $display(
-          "%0d neighbour: port %0d table %0d of %0d, %0d arrived, first entry at %0d",
+          "%0d neighbour: source %0d table %0d of %0d, %0d arrived, first entry at %0d",
           cycle,
           port,
           command_table[port],
@@ -292,7 +298,7 @@ module hfh_tb_seq_neighbour
           t.arrived > 0 ? t.entry[0].item.position : 0
       );
     for (int k = first; k <= last; k++) begin
-      if (t.resolved[k]) fail($sformatf("port %0d message %0d resolved twice", port, k));
+      if (t.resolved[k]) fail($sformatf("source %0d message %0d resolved twice", port, k));
       t.resolved[k] = 1'b1;
       t.keep[k] = keep;
       t.epoch[k] = epoch;
@@ -338,7 +344,8 @@ module hfh_tb_seq_neighbour
       t = new;
       tables[port].push_back(t);
     end
-    if (t.arrived == TableDepth) fail($sformatf("port %0d holds more than %0d", port, TableDepth));
+    if (t.arrived == TableDepth)
+      fail($sformatf("source %0d holds more than %0d", port, TableDepth));
     t.entry[t.arrived] = h;
     t.arrived++;
   endfunction
@@ -363,14 +370,15 @@ module hfh_tb_seq_neighbour
           held_item h;
           h = null;
           if (c.first != '0) begin
-            t = command_target(int'(c.port), int'(c.first));
+            t = command_target(source_of(c.port, c.recovery), int'(c.first));
             h = t.entry[int'(c.first)];
           end
           if (h != null && h.item.packet_mode)
             drain_append(c.channel, c.epoch, c.position, int'(h.item.index), 1'b1, c.slot[SlotW-1]);
           else drain_append(c.channel, c.epoch, c.position, 0, 1'b0, c.slot[SlotW-1]);
         end
-        table_resolve(int'(c.port), int'(c.first), int'(c.last), c.place != PLACE_FREE, c.epoch);
+        table_resolve(source_of(c.port, c.recovery), int'(c.first), int'(c.last),
+                      c.place != PLACE_FREE, c.epoch);
       end
       GAP_DRAIN: begin
         // a snapshot cut drops the first skip positions of the run, every index of each
@@ -400,7 +408,7 @@ module hfh_tb_seq_neighbour
           lists[c.channel].delete();
           for (int s = 0; s < TimerSlots; s++) timer_on[c.channel][s] = 1'b0;
         end else if (c.place == PLACE_PROVISIONAL) begin
-          table_discard(int'(c.port));
+          table_discard(source_of(c.port, c.recovery));
         end else begin
           unexpected_discards++;
         end
@@ -437,7 +445,7 @@ module hfh_tb_seq_neighbour
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed.delete();
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < Sources; p++) begin
         tables[p].delete();
         command_table[p] = 0;
       end
@@ -484,9 +492,9 @@ module hfh_tb_seq_neighbour
           hold_current.cells = cells_of(int'(hold_i.flit.item.length));
           hold_current.complete = 1'b0;
           hold_provisional = hold_i.place == PLACE_PROVISIONAL;
-          hold_port = int'(hold_i.port);
+          hold_source = source_of(hold_i.port, hold_i.recovery);
           case (hold_i.place)
-            PLACE_PROVISIONAL: table_insert(hold_port, hold_current);
+            PLACE_PROVISIONAL: table_insert(hold_source, hold_current);
             PLACE_FREE: ;
             default: committed[key_of_item(hold_current)] = hold_current;
           endcase
@@ -500,7 +508,7 @@ module hfh_tb_seq_neighbour
         hold_current.beats.push_back(hold_i.flit.data);
         if (hold_i.flit.eop) begin
           hold_current.complete = 1'b1;
-          if (hold_provisional) table_completed(hold_port, hold_current);
+          if (hold_provisional) table_completed(hold_source, hold_current);
           hold_current = null;
         end
       end

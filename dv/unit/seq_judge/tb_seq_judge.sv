@@ -469,6 +469,31 @@ module tb_seq_judge #(
     bench.own_counters[Ch][RefGaps]      = 3;
   endtask
 
+  // Packet sequencing against the model: line B fills packet 4 while line R's copy of it is still
+  // provisional, so the close of the recovery run frees it as duplicates, and line R's packet 5
+  // fills a whole gap. Line B's packet 2 then fills the head gap.
+  task automatic case_recovered_duplicate();
+    localparam int Ch = 17;
+    if (bench.skipped("recovered duplicate")) return;
+    $display("case recovered packet filled by the other line");
+    enable(Ch, 2, RefAb, 200);
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    void'(send(20, 0, Ch, LineA, 3, 1));
+    void'(send(40, 0, Ch, LineA, 6, 1));
+    bench.run_phase();
+    bench.begin_phase();
+    for (int k = 0; k < 3; k++)
+      void'(bench.add_recovery(100 * k, Ch, KIND_MESSAGE, SessionOne, 4, k, 24, k == 2));
+    void'(send(50, 1, Ch, LineB, 4, 1));
+    for (int k = 0; k < 2; k++)
+      void'(bench.add_recovery(300 + 10 * k, Ch, KIND_MESSAGE, SessionOne, 5, k, 24, k == 1));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 1, Ch, LineB, 2, 1));
+    bench.run_phase();
+  endtask
+
   // random A/B feeds with skew, loss and different packet boundaries on both lines
   typedef struct {
     int at;
@@ -570,6 +595,7 @@ module tb_seq_judge #(
       $finish;
     end else if (RecoveredPacketOnly) begin
       case_recovered_packet();
+      case_recovered_duplicate();
       bench.check_all();
       bench.summary("seq_recovered_packet");
       $display("TEST PASSED");
