@@ -556,12 +556,12 @@ module hfh_gap_drain #(
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        list_valid_q[c] <= '0;
-        bank_q[c]       <= 1'b0;
-        position_q[c]   <= '0;
-        epoch_q[c]      <= '0;
-        skip_q[c]       <= '0;
-        report_q[c]     <= 1'b0;
+        list_valid_q[c]   <= '0;
+        bank_q[c]         <= 1'b0;
+        position_q[c]     <= '0;
+        epoch_q[c]        <= '0;
+        skip_q[c]         <= '0;
+        report_q[c]       <= 1'b0;
         report_index_q[c] <= '0;
         report_step_q[c]  <= 1'b0;
         report_last_q[c]  <= 1'b0;
@@ -626,10 +626,8 @@ module hfh_gap_drain #(
         if (report_set && report_set_channel == ChannelAddrW'(c) && !appended_current) begin
           report_q[c]       <= 1'b1;
           report_index_q[c] <= out_q[0].flit.item.index;
-          report_step_q[c]  <= !out_q[0].flit.item.packet_mode ||
-              out_q[0].flit.item.last_in_packet;
-          report_last_q[c]  <= out_q[0].flit.item.packet_mode &&
-              out_q[0].flit.item.last_in_packet;
+          report_step_q[c]  <= !out_q[0].flit.item.packet_mode || out_q[0].flit.item.last_in_packet;
+          report_last_q[c]  <= out_q[0].flit.item.packet_mode && out_q[0].flit.item.last_in_packet;
         end else if (emitted) begin
           report_q[c] <= 1'b0;
         end
