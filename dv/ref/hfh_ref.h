@@ -345,7 +345,7 @@ int hfh_ref_store_next(int ring, long long header, long long position, long long
 /* end to end, defined in hfh_ref_top.c */
 
 /* configuration as the driver tasks write it */
-void hfh_top_reset(void);
+void hfh_top_reset(int cells);
 void hfh_top_profile(int slot, int header_bytes, int session_offset, int session_bytes,
                      int session_big_endian, int sequence_offset, int sequence_bytes,
                      int sequence_big_endian, int count_offset, int count_bytes,

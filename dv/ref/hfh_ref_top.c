@@ -13,9 +13,9 @@
 #define TOP_MAX_RECORD (24 + TOP_MAX_MESSAGE + 8)
 #define TOP_MAX_GAPS 4
 #define TOP_NEAR_TIE 2
-#define TOP_HELD_DEPTH TOP_CELLS
+#define TOP_HELD_DEPTH TOP_MAX_CELLS
 #define TOP_DROP_REASONS 12
-#define TOP_CELLS 16384
+#define TOP_MAX_CELLS 16384
 #define TOP_CELL_BYTES 64
 
 enum {
@@ -283,6 +283,7 @@ static struct {
   long delivery_gaps[TOP_RINGS];
   long records_matched[TOP_RINGS];
   int errors;
+  int cells;
 } top;
 
 static void list_push(struct top_list *list, struct top_record *record) {
@@ -335,8 +336,14 @@ static void channel_clear(int channel) {
   c->open_frame[1] = -1;
 }
 
-/* block reset: configuration, tables, state and statistics start afresh */
-void hfh_top_reset(void) {
+/* block reset: configuration, tables, state and statistics start afresh, with the cell count of
+   the configuration under test */
+void hfh_top_reset(int cells) {
+  if (cells <= 0 || cells > TOP_MAX_CELLS) {
+    fprintf(stderr, "hfh_top_reset: %d cells, the model holds 1 to %d\n", cells, TOP_MAX_CELLS);
+    abort();
+  }
+  top.cells = cells;
   for (int r = 0; r < TOP_RINGS; r++)
     for (int c = 0; c < TOP_CHANNELS; c++) {
       list_clear(&top.expected[r][c]);
@@ -348,7 +355,7 @@ void hfh_top_reset(void) {
   memset(top.dup_adjust, 0, sizeof(top.dup_adjust));
   top.next_tick = -1;
   top.shadow_on = 1;
-  hfh_ref_seq_reset(TOP_CHANNELS, 16384);
+  hfh_ref_seq_reset(TOP_CHANNELS, cells);
   hfh_ref_seq_tie_window(TOP_NEAR_TIE);
   memset(top.cfg, 0, sizeof(top.cfg));
   memset(top.ring_enabled, 0, sizeof(top.ring_enabled));
@@ -464,7 +471,7 @@ static int shadow_take(int channel, int length) {
   int floor = c->cells > c->reserve ? c->cells : c->reserve;
   int wanted = c->cells + cells;
   int growth = (wanted > c->reserve ? wanted : c->reserve) - floor;
-  if (wanted > c->reserve && (wanted > c->reserve + c->cap || shadow_committed() + growth > TOP_CELLS))
+  if (wanted > c->reserve && (wanted > c->reserve + c->cap || shadow_committed() + growth > top.cells))
     return 0;
   c->cells = wanted;
   return cells;

@@ -1,7 +1,13 @@
 package hfh_tb_ref_pkg;
 
   // configuration
-  import "DPI-C" function void hfh_top_reset();
+  import "DPI-C" hfh_top_reset = function void hfh_top_reset_model(input int cells);
+
+  // the model's buffer has the cell count of the configuration under test
+  function automatic void hfh_top_reset();
+    hfh_top_reset_model(int'(hfh_pkg::HFH_CFG.num_cells));
+  endfunction
+
   import "DPI-C" function void hfh_top_profile(
     input int slot,
     input int header_bytes,

@@ -5,7 +5,8 @@ module tb_top_smoke;
 
   localparam int Port = 0;
   localparam int Channel = 12;
-  localparam int Ring = 5;
+  // the pnr size has four rings, and make gate runs this test there
+  localparam int Ring = HFH_CFG.num_rings > 5 ? 5 : HFH_CFG.num_rings - 1;
   localparam int Profile = 2;
   localparam int UdpPort = 31012;
   localparam int Packets = 240;
