@@ -230,6 +230,7 @@ FORCE:
 
 include $(MAKEFILE_DIR)syn/synth.mk
 include $(MAKEFILE_DIR)syn/pnr.mk
+include $(MAKEFILE_DIR)syn/gate.mk
 
 # formal proofs
 

@@ -1,0 +1,113 @@
+# gate-level checks of a synth-unit netlist, outside CI
+GATE_UNIT ?= hfh
+GATE_FILELIST ?= rtl/hfh_pnr.f
+GATE_RESULTS = $(SYNTH_DIR)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base
+GATE_NETLIST ?= $(firstword $(wildcard $(GATE_RESULTS)/1_synth.v) $(GATE_RESULTS)/1_2_yosys.v)
+GATE_DIR = $(BUILD)/gate/$(GATE_UNIT)
+GATE_BUILD_TIMEOUT ?= 3600
+GATE_RUN_TIMEOUT ?= 3600
+
+GATE_DEFINES = $(shell sed -n 's/^\(+define+[^[:space:]]*\).*/\1/p' $(GATE_FILELIST))
+GATE_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_COMBINATIONAL = $(addprefix $(GATE_STDCELL)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v)
+GATE_MACROS = $(wildcard syn/models/fake*.sv)
+# Icarus reads the library's own flops, Verilator the restated ones
+GATE_ICARUS_MODELS = $(GATE_COMBINATIONAL) $(GATE_STDCELL)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  $(GATE_MACROS)
+GATE_VERILATOR_MODELS = $(GATE_COMBINATIONAL) $(GATE_STDCELL)/dff.v dv/gate/asap7_seq_verilator.v \
+  $(GATE_MACROS)
+
+.PHONY: gate gate-xstart gate-smoke gate-smoke-rtl gate-inputs
+
+# both checks run, and either failing fails the target
+gate:
+	@failed=; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) gate-xstart || failed="$$failed x-start"; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) gate-smoke || failed="$$failed top_smoke"; \
+	if [ -n "$$failed" ]; then echo "gate $(GATE_UNIT): failed:$$failed" >&2; exit 1; fi; \
+	echo "gate $(GATE_UNIT): x-start and top_smoke passed on $(GATE_NETLIST)"
+
+# the netlist, the models, and for hfh the port roles from hfh_pkg, which also fix every port
+# width of the netlist
+gate-inputs:
+	@if [ -z "$(GATE_NETLIST)" ] || [ ! -s "$(GATE_NETLIST)" ]; then \
+	  echo "gate $(GATE_UNIT): no netlist at $(or $(GATE_NETLIST),$(GATE_RESULTS)), run make synth-unit UNIT=$(GATE_UNIT) SYNTH_FILELIST=$(GATE_FILELIST) first or give GATE_NETLIST" >&2; \
+	  exit 1; fi
+	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gate: FLOW_HOME is not set" >&2; exit 1; fi
+	@for model in $(GATE_COMBINATIONAL) $(GATE_STDCELL)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+	  $(GATE_STDCELL)/dff.v; do \
+	  [ -s $$model ] || { echo "gate: cell model $$model is missing" >&2; exit 1; }; done
+	@if [ -z "$(GATE_MACROS)" ]; then echo "gate: no macro model under syn/models" >&2; exit 1; fi
+	@rm -rf $(GATE_DIR)/rules; mkdir -p $(GATE_DIR)/rules
+	@if [ $(GATE_UNIT) = hfh ]; then \
+	  $(VERILATE) --top-module tb_gate_rules -Mdir $(GATE_DIR)/rules $(GATE_DEFINES) rtl/hfh_pkg.sv \
+	    dv/gate/hfh_gate_rules.sv > $(GATE_DIR)/rules/build.log 2>&1 || { \
+	    cat $(GATE_DIR)/rules/build.log; exit 1; }; \
+	  $(GATE_DIR)/rules/Vtb_gate_rules | grep -v '^- ' > $(GATE_DIR)/rules/rules.txt; \
+	  [ -s $(GATE_DIR)/rules/rules.txt ]; \
+	  perl dv/gate/xstart_ports.pl --netlist $(GATE_NETLIST) --top hfh \
+	    --rules $(GATE_DIR)/rules/rules.txt --out $(GATE_DIR)/rules/xstart_ports.vh; \
+	else \
+	  perl dv/gate/xstart_ports.pl --netlist $(GATE_NETLIST) --top $(GATE_UNIT) \
+	    --out $(GATE_DIR)/rules/xstart_ports.vh; \
+	fi
+
+# every flop, RAM word and payload input starts at x in Icarus
+gate-xstart: gate-inputs
+	@rm -rf $(GATE_DIR)/xstart; mkdir -p $(GATE_DIR)/xstart
+	@echo "gate x-start $(GATE_UNIT) on $(GATE_NETLIST)"
+	@perl dv/gate/netlist_cells.pl $(GATE_NETLIST) $(GATE_ICARUS_MODELS)
+	@# the SEQ library's edge paths under ifnone give a "sorry", which leaves them untimed
+	@iverilog -g2012 -o $(GATE_DIR)/xstart/tb.vvp -s tb_gate_xstart \
+	  -I $(GATE_DIR)/rules dv/gate/tb_gate_xstart.v $(GATE_ICARUS_MODELS) $(GATE_NETLIST) \
+	  > $(GATE_DIR)/xstart/build.log 2>&1 || { cat $(GATE_DIR)/xstart/build.log; exit 1; }
+	@status=0; \
+	/usr/bin/time -o $(GATE_DIR)/xstart/run.time -f '%e s wall, %M KB peak' \
+	  timeout -k 10 $(GATE_RUN_TIMEOUT) vvp -n $(GATE_DIR)/xstart/tb.vvp \
+	  < /dev/null > $(GATE_DIR)/xstart/run.log 2>&1 || status=$$?; \
+	grep -v '^  \(in\|out\) ' $(GATE_DIR)/xstart/run.log; \
+	echo "gate x-start: ran in $$(cat $(GATE_DIR)/xstart/run.time)"; \
+	last=$$(grep -v '\$$finish called' $(GATE_DIR)/xstart/run.log | tail -n 1); \
+	if [ $$status -ne 0 ] || [ "$$last" != "TEST PASSED" ]; then \
+	  echo "gate x-start $(GATE_UNIT): FAILED, see $(GATE_DIR)/xstart/run.log" >&2; exit 1; fi
+
+# build and run of tb_gate from the sources given
+define gate_smoke
+	@/usr/bin/time -o $(1)/build.time -f '%e s wall, %M KB peak' \
+	  timeout -k 10 $(GATE_BUILD_TIMEOUT) $(VERILATE) -Wno-SPECIFYIGN -j $(JOBS) \
+	  --top-module tb_gate -Mdir $(1) $(GATE_DEFINES) $(2) -f dv/gate/files.f > $(1)/build.log 2>&1 || { \
+	  tail -n 30 $(1)/build.log; cat $(1)/build.time; \
+	  echo "gate top_smoke: the build failed, see $(1)/build.log" >&2; exit 1; }
+	@echo "gate top_smoke: built in $$(cat $(1)/build.time)"
+	@status=0; \
+	/usr/bin/time -o $(1)/run.time -f '%e s wall, %M KB peak' \
+	  timeout -k 10 $(GATE_RUN_TIMEOUT) $(1)/Vtb_gate +test=top_smoke \
+	  +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED) < /dev/null \
+	  > $(1)/run.log 2>&1 || status=$$?; \
+	tail -n 12 $(1)/run.log; \
+	echo "gate top_smoke: ran in $$(cat $(1)/run.time)"; \
+	last=$$(grep -v '^- ' $(1)/run.log | tail -n 1 || true); \
+	if [ $$status -ne 0 ] || [ "$$last" != "TEST PASSED" ]; then \
+	  echo "gate top_smoke: FAILED, see $(1)/run.log" >&2; exit 1; fi
+endef
+
+# top_smoke of dv/top at the configuration of GATE_FILELIST, with the netlist in place of rtl/
+gate-smoke: gate-inputs
+	@if [ $(GATE_UNIT) != hfh ]; then \
+	  echo "gate top_smoke: runs on the hfh netlist only, not on $(GATE_UNIT)" >&2; exit 1; fi
+	@rm -rf $(GATE_DIR)/smoke; mkdir -p $(GATE_DIR)/smoke
+	@echo "gate top_smoke on $(GATE_NETLIST) with$(GATE_DEFINES)"
+	@sed 's/^module hfh(/module hfh_gate_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/smoke/netlist.v
+	@[ "$$(grep -c '^module hfh_gate_netlist(' $(GATE_DIR)/smoke/netlist.v)" = 1 ] || { \
+	  echo "gate top_smoke: no single module hfh in $(GATE_NETLIST)" >&2; exit 1; }
+	@perl dv/gate/netlist_cells.pl $(GATE_DIR)/smoke/netlist.v $(GATE_VERILATOR_MODELS)
+	$(call gate_smoke,$(GATE_DIR)/smoke,$(GATE_VERILATOR_MODELS) $(GATE_DIR)/smoke/netlist.v \
+	  rtl/hfh_pkg.sv dv/gate/hfh_gate.sv)
+
+# the same build of top_smoke from rtl/, which tells a fault of the netlist from one of the harness
+gate-smoke-rtl:
+	@rm -rf $(BUILD)/gate/rtl; mkdir -p $(BUILD)/gate/rtl
+	@echo "gate top_smoke on rtl/ from $(GATE_FILELIST)"
+	$(call gate_smoke,$(BUILD)/gate/rtl,-f $(GATE_FILELIST))
