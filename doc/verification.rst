@@ -671,3 +671,64 @@ nothing and the report names it.
 Every exclusion is listed with its reason in dv/coverage_exclusions.txt, either as a range of lines
 of one file or as one cover bin. An exclusion that matches nothing fails make coverage, so the list
 follows the RTL.
+
+Gate-level checks
+-----------------
+
+make gate checks the netlist that make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f leaves in
+build/synth/hfh, or the one named by GATE_NETLIST, outside CI. It runs top_smoke against the netlist
+and an x-start check of its reset, and fails when either fails. The netlist is simulated with the
+flow's ASAP7 standard cell models and the macro models of syn/models. Icarus reads the library's
+own models. Verilator reads no UDP, so its build takes the flops and latches from
+dv/gate/asap7_seq_verilator.v, which restates the library's tables. For Verilator
+dv/gate/cells_to_assigns.pl also rewrites each combinational cell as assignments built from the
+primitives of the cell's model, because Verilator takes far longer to inline one module per cell.
+Before the build, an Icarus testbench written by the same script compares every rewritten cell
+type of the netlist with its model over all input values. Either check fails when the netlist, a
+cell or macro model, or its TEST PASSED line is missing.
+
+top_smoke is built with Verilator from the harness of dv/tb and the test alone, at the
+configuration of the defines of GATE_FILELIST (rtl/hfh_pnr.f by default), with
+dv/gate/hfh_gate.sv in place of rtl/hfh.sv. That wrapper has the parameters and ports of hfh and
+flattens the array ports the way the netlist does. tb_top cannot take a netlist, because three of
+its tests read internal signals of the RTL, and at the pnr size it does not elaborate, because
+top_drain_pause names ring 11. At the pnr size top_smoke runs on ring 3 instead of ring 5, and the
+reference model takes its cell count from num_cells of the configuration. make gate-smoke-rtl
+builds the same test from rtl/, which tells a fault of the netlist from one of the harness.
+
+The x-start check runs in Icarus, where every flop and RAM word starts at x. The inputs hold x
+except where a port needs a value. The block reset is ARESETn of both AXI interfaces, so their
+valid inputs are low in reset and their ready inputs are known after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Input
+     - In reset
+     - After reset
+   * - rst_ni
+     - 0 for 16 cycles
+     - 1
+   * - tvalid of each MAC stream and of the recovery stream
+     - 0
+     - 0
+   * - aw_valid, w_valid and ar_valid of the AXI4-Lite slave, b_valid of the AXI4 master
+     - 0
+     - 0
+   * - b_ready and r_ready of the slave, aw_ready and w_ready of the master
+     - x
+     - 1
+   * - time_i and every payload bit
+     - x
+     - x
+
+The check fails with $fatal when a checked output has an x or z bit in the last cycle of reset or
+in any of the 64 cycles from the 4th after the release. The checked outputs are mac_tready_o,
+recovery_tready_o and irq_o, aw_valid, w_valid and b_ready of the master, and aw_ready, w_ready,
+ar_ready, b_valid, b_resp, r_valid and r_resp of the slave. dv/gate/hfh_gate_rules.sv takes their
+bit positions from hfh_pkg, and dv/gate/xstart_ports.pl writes the port part of
+dv/gate/tb_gate_xstart.v from them and fails on a netlist port of another width. With GATE_UNIT set
+to another unit, only the x-start check runs. Every input other than clk_i and rst_ni is then x in
+reset and 0 after it, and every 1-bit output and every output named for a valid, ready or irq is
+checked.

@@ -18,6 +18,10 @@ GATE_ICARUS_MODELS = $(GATE_COMBINATIONAL) $(GATE_STDCELL)/asap7sc7p5t_SEQ_RVT_T
   $(GATE_MACROS)
 GATE_VERILATOR_MODELS = $(GATE_COMBINATIONAL) $(GATE_STDCELL)/dff.v dv/gate/asap7_seq_verilator.v \
   $(GATE_MACROS)
+# The combinational cells reach Verilator as assignments, which halves its time on a netlist, and
+# the C++ of the netlist is compiled without optimization, which takes a fraction of the time
+# and still runs top_smoke in minutes.
+GATE_VERILATOR_FLAGS = -Wno-SPECIFYIGN -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 .PHONY: gate gate-xstart gate-smoke gate-smoke-rtl gate-inputs
 
@@ -76,7 +80,7 @@ gate-xstart: gate-inputs
 # build and run of tb_gate from the sources given
 define gate_smoke
 	@/usr/bin/time -o $(1)/build.time -f '%e s wall, %M KB peak' \
-	  timeout -k 10 $(GATE_BUILD_TIMEOUT) $(VERILATE) -Wno-SPECIFYIGN -j $(JOBS) \
+	  timeout -k 10 $(GATE_BUILD_TIMEOUT) $(VERILATE) -j $(JOBS) \
 	  --top-module tb_gate -Mdir $(1) $(GATE_DEFINES) $(2) -f dv/gate/files.f > $(1)/build.log 2>&1 || { \
 	  tail -n 30 $(1)/build.log; cat $(1)/build.time; \
 	  echo "gate top_smoke: the build failed, see $(1)/build.log" >&2; exit 1; }
@@ -103,7 +107,18 @@ gate-smoke: gate-inputs
 	@[ "$$(grep -c '^module hfh_gate_netlist(' $(GATE_DIR)/smoke/netlist.v)" = 1 ] || { \
 	  echo "gate top_smoke: no single module hfh in $(GATE_NETLIST)" >&2; exit 1; }
 	@perl dv/gate/netlist_cells.pl $(GATE_DIR)/smoke/netlist.v $(GATE_VERILATOR_MODELS)
-	$(call gate_smoke,$(GATE_DIR)/smoke,$(GATE_VERILATOR_MODELS) $(GATE_DIR)/smoke/netlist.v \
+	@perl dv/gate/cells_to_assigns.pl --check --netlist $(GATE_DIR)/smoke/netlist.v \
+	  --models $(GATE_COMBINATIONAL) --out $(GATE_DIR)/smoke/tb_gate_cells.v
+	@iverilog -g2012 -o $(GATE_DIR)/smoke/cells.vvp -s tb_gate_cells $(GATE_DIR)/smoke/tb_gate_cells.v \
+	  $(GATE_COMBINATIONAL) > $(GATE_DIR)/smoke/cells.log 2>&1 || { cat $(GATE_DIR)/smoke/cells.log; exit 1; }
+	@vvp -n $(GATE_DIR)/smoke/cells.vvp < /dev/null > $(GATE_DIR)/smoke/cells.log 2>&1 || { \
+	  cat $(GATE_DIR)/smoke/cells.log; exit 1; }
+	@grep -v '\$$finish called' $(GATE_DIR)/smoke/cells.log | tail -n 2 | tee /dev/stderr | \
+	  tail -n 1 | grep -qx 'TEST PASSED'
+	@perl dv/gate/cells_to_assigns.pl --netlist $(GATE_DIR)/smoke/netlist.v \
+	  --models $(GATE_COMBINATIONAL) --out $(GATE_DIR)/smoke/netlist_assigns.v
+	$(call gate_smoke,$(GATE_DIR)/smoke,$(GATE_VERILATOR_FLAGS) $(GATE_STDCELL)/dff.v \
+	  dv/gate/asap7_seq_verilator.v $(GATE_MACROS) $(GATE_DIR)/smoke/netlist_assigns.v \
 	  rtl/hfh_pkg.sv dv/gate/hfh_gate.sv)
 
 # the same build of top_smoke from rtl/, which tells a fault of the netlist from one of the harness

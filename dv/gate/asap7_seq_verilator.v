@@ -19,6 +19,16 @@ module DFFASRHQNx1_ASAP7_75t_R (
 
 endmodule
 
+module DFFHQx4_ASAP7_75t_R (
+    output reg Q,
+    input D,
+    input CLK
+);
+
+  always @(posedge CLK) Q <= D;
+
+endmodule
+
 module DHLx1_ASAP7_75t_R (
     output reg Q,
     input D,
