@@ -2,20 +2,26 @@
 // library's tables for the Verilator build, which reads no UDP. Icarus reads the library itself.
 `timescale 1ns / 10ps
 
-// set wins over reset when both are low, as in the library's table
+// Set wins over reset when both are low, as in the library's table. The output follows the reset
+// levels as well as the edges, so a reset that is low from time zero holds the flop at once, as in
+// the library, although no edge has been seen.
 module DFFASRHQNx1_ASAP7_75t_R (
-    output reg QN,
-    input D,
-    input RESETN,
-    input SETN,
-    input CLK
+    output QN,
+    input  D,
+    input  RESETN,
+    input  SETN,
+    input  CLK
 );
 
+  reg q;
+
   always @(posedge CLK or negedge RESETN or negedge SETN) begin
-    if (!SETN) QN <= 1'b0;
-    else if (!RESETN) QN <= 1'b1;
-    else QN <= ~D;
+    if (!SETN) q <= 1'b1;
+    else if (!RESETN) q <= 1'b0;
+    else q <= D;
   end
+
+  assign QN = !SETN ? 1'b0 : !RESETN ? 1'b1 : ~q;
 
 endmodule
 
