@@ -25,13 +25,16 @@ GATE_VERILATOR_FLAGS = -Wno-SPECIFYIGN -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SL
 
 .PHONY: gate gate-xstart gate-smoke gate-smoke-rtl gate-inputs
 
-# both checks run, and either failing fails the target
+# both checks run, and either failing fails the target, while a unit other than hfh has only
+# the x-start check
 gate:
 	@failed=; \
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) gate-xstart || failed="$$failed x-start"; \
-	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) gate-smoke || failed="$$failed top_smoke"; \
+	if [ $(GATE_UNIT) = hfh ]; then \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) gate-smoke || failed="$$failed top_smoke"; \
+	else echo "gate $(GATE_UNIT): top_smoke needs the whole block, so only the x-start check ran"; fi; \
 	if [ -n "$$failed" ]; then echo "gate $(GATE_UNIT): failed:$$failed" >&2; exit 1; fi; \
-	echo "gate $(GATE_UNIT): x-start and top_smoke passed on $(GATE_NETLIST)"
+	echo "gate $(GATE_UNIT): passed on $(GATE_NETLIST)"
 
 # the netlist, the models, and for hfh the port roles from hfh_pkg, which also fix every port
 # width of the netlist
