@@ -5,8 +5,10 @@ module tb_top_smoke;
 
   localparam int Port = 0;
   localparam int Channel = 12;
-  // the pnr size has four rings, and make gate runs this test there
+  // The pnr size, at which make gate runs this test, has four rings and 1,024 cells of 64 bytes,
+  // and CAP_CELLS takes at most the cell count.
   localparam int Ring = HFH_CFG.num_rings > 5 ? 5 : HFH_CFG.num_rings - 1;
+  localparam int CapKib = HFH_CFG.num_cells / 16 < 128 ? HFH_CFG.num_cells / 16 : 128;
   localparam int Profile = 2;
   localparam int UdpPort = 31012;
   localparam int Packets = 240;
@@ -29,7 +31,7 @@ module tb_top_smoke;
       h.set_profile_mold(Profile);
       h.set_ring(Ring, 16, 0, 1, 0, 1);
       h.map_group(Port, group, UdpPort, Channel, h.LineA);
-      h.set_channel(Channel, Profile, h.ArbAb, 2000, h.RecoverNone, 3, 16, 128);
+      h.set_channel(Channel, Profile, h.ArbAb, 2000, h.RecoverNone, 3, 16, CapKib);
       h.subscribe(Ring, Channel, 4, h.UrgentHeartbeat | h.UrgentGap);
       h.enable_ports(1 << Port);
       hfh_top_session(Channel, 64'h3130_3030_3030_4654, 16'h3132);
