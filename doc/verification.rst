@@ -692,9 +692,10 @@ configuration of the defines of GATE_FILELIST (rtl/hfh_pnr.f by default), with
 dv/gate/hfh_gate.sv in place of rtl/hfh.sv. That wrapper has the parameters and ports of hfh and
 flattens the array ports the way the netlist does. tb_top cannot take a netlist, because three of
 its tests read internal signals of the RTL, and at the pnr size it does not elaborate, because
-top_drain_pause names ring 11. At the pnr size top_smoke runs on ring 3 instead of ring 5, and the
-reference model takes its cell count from num_cells of the configuration. make gate-smoke-rtl
-builds the same test from rtl/, which tells a fault of the netlist from one of the harness.
+top_drain_pause names ring 11. At the pnr size top_smoke runs on ring 3 instead of ring 5, with a
+cap of 64 KiB instead of 128 KiB because CAP_CELLS takes at most num_cells, and the reference model
+takes its cell count from num_cells of the configuration. make gate-smoke-rtl builds the same test
+from rtl/, which tells a fault of the netlist from one of the harness.
 
 The x-start check runs in Icarus, where every flop and RAM word starts at x. The inputs hold x
 except where a port needs a value. The block reset is ARESETn of both AXI interfaces, so their
