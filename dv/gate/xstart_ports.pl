@@ -56,7 +56,7 @@ if ($rules_file) {
     next if /^\s*(#|$)/;
     my @fields = split;
     die "$rules_file:$.: expected PORT WIDTH ROLE [MASK]\n" unless @fields == 3 || @fields == 4;
-    add_rule(@fields, "$rules_file:$.");
+    add_rule(@fields[0 .. 2], $fields[3], "$rules_file:$.");
   }
   close($rules);
   for my $port (@order) {
