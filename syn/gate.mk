@@ -61,14 +61,31 @@ gate-inputs:
 	    --out $(GATE_DIR)/rules/xstart_ports.vh; \
 	fi
 
+# Both simulators take the combinational cells as assignments, because a module per cell takes
+# Verilator far longer and Icarus far more memory. Rewrites the combinational cells of netlist $(2) as assignments into $(1)/netlist_assigns.v,
+# after comparing every rewritten cell type with its model in Icarus.
+define gate_rewrite
+	@perl dv/gate/cells_to_assigns.pl --check --netlist $(2) --models $(GATE_COMBINATIONAL) \
+	  --out $(1)/tb_gate_cells.v
+	@iverilog -g2012 -o $(1)/cells.vvp -s tb_gate_cells $(1)/tb_gate_cells.v \
+	  $(GATE_COMBINATIONAL) > $(1)/cells.log 2>&1 || { cat $(1)/cells.log; exit 1; }
+	@vvp -n $(1)/cells.vvp < /dev/null > $(1)/cells.log 2>&1 || { cat $(1)/cells.log; exit 1; }
+	@grep -v '\$$finish called' $(1)/cells.log | tail -n 2 | tee /dev/stderr | \
+	  tail -n 1 | grep -qx 'TEST PASSED'
+	@perl dv/gate/cells_to_assigns.pl --netlist $(2) --models $(GATE_COMBINATIONAL) \
+	  --out $(1)/netlist_assigns.v
+endef
+
 # every flop, RAM word and payload input starts at x in Icarus
 gate-xstart: gate-inputs
 	@rm -rf $(GATE_DIR)/xstart; mkdir -p $(GATE_DIR)/xstart
 	@echo "gate x-start $(GATE_UNIT) on $(GATE_NETLIST)"
 	@perl dv/gate/netlist_cells.pl $(GATE_NETLIST) $(GATE_ICARUS_MODELS)
+	$(call gate_rewrite,$(GATE_DIR)/xstart,$(GATE_NETLIST))
 	@# the SEQ library's edge paths under ifnone give a "sorry", which leaves them untimed
-	@iverilog -g2012 -o $(GATE_DIR)/xstart/tb.vvp -s tb_gate_xstart \
-	  -I $(GATE_DIR)/rules dv/gate/tb_gate_xstart.v $(GATE_ICARUS_MODELS) $(GATE_NETLIST) \
+	@/usr/bin/time -o $(GATE_DIR)/xstart/build.time -f '%e s wall, %M KB peak' \
+	  iverilog -g2012 -o $(GATE_DIR)/xstart/tb.vvp -s tb_gate_xstart -I $(GATE_DIR)/rules \
+	  dv/gate/tb_gate_xstart.v $(GATE_ICARUS_MODELS) $(GATE_DIR)/xstart/netlist_assigns.v \
 	  > $(GATE_DIR)/xstart/build.log 2>&1 || { cat $(GATE_DIR)/xstart/build.log; exit 1; }
 	@status=0; \
 	/usr/bin/time -o $(GATE_DIR)/xstart/run.time -f '%e s wall, %M KB peak' \
@@ -110,16 +127,7 @@ gate-smoke: gate-inputs
 	@[ "$$(grep -c '^module hfh_gate_netlist(' $(GATE_DIR)/smoke/netlist.v)" = 1 ] || { \
 	  echo "gate top_smoke: no single module hfh in $(GATE_NETLIST)" >&2; exit 1; }
 	@perl dv/gate/netlist_cells.pl $(GATE_DIR)/smoke/netlist.v $(GATE_VERILATOR_MODELS)
-	@perl dv/gate/cells_to_assigns.pl --check --netlist $(GATE_DIR)/smoke/netlist.v \
-	  --models $(GATE_COMBINATIONAL) --out $(GATE_DIR)/smoke/tb_gate_cells.v
-	@iverilog -g2012 -o $(GATE_DIR)/smoke/cells.vvp -s tb_gate_cells $(GATE_DIR)/smoke/tb_gate_cells.v \
-	  $(GATE_COMBINATIONAL) > $(GATE_DIR)/smoke/cells.log 2>&1 || { cat $(GATE_DIR)/smoke/cells.log; exit 1; }
-	@vvp -n $(GATE_DIR)/smoke/cells.vvp < /dev/null > $(GATE_DIR)/smoke/cells.log 2>&1 || { \
-	  cat $(GATE_DIR)/smoke/cells.log; exit 1; }
-	@grep -v '\$$finish called' $(GATE_DIR)/smoke/cells.log | tail -n 2 | tee /dev/stderr | \
-	  tail -n 1 | grep -qx 'TEST PASSED'
-	@perl dv/gate/cells_to_assigns.pl --netlist $(GATE_DIR)/smoke/netlist.v \
-	  --models $(GATE_COMBINATIONAL) --out $(GATE_DIR)/smoke/netlist_assigns.v
+	$(call gate_rewrite,$(GATE_DIR)/smoke,$(GATE_DIR)/smoke/netlist.v)
 	$(call gate_smoke,$(GATE_DIR)/smoke,$(GATE_VERILATOR_FLAGS) $(GATE_STDCELL)/dff.v \
 	  dv/gate/asap7_seq_verilator.v $(GATE_MACROS) $(GATE_DIR)/smoke/netlist_assigns.v \
 	  rtl/hfh_pkg.sv dv/gate/hfh_gate.sv)
