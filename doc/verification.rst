@@ -679,11 +679,11 @@ make gate checks the netlist that make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hf
 build/synth/hfh, or the one named by GATE_NETLIST, outside CI. It runs top_smoke against the netlist
 and an x-start check of its reset, and fails when either fails. The netlist is simulated with the
 flow's ASAP7 standard cell models and the macro models of syn/models. Icarus reads the library's
-own models. Verilator reads no UDP, so its build takes the flops and latches from
-dv/gate/asap7_seq_verilator.v, which restates the library's tables. For Verilator
-dv/gate/cells_to_assigns.pl also rewrites each combinational cell as assignments built from the
+own flop models. Verilator reads no UDP, so its build takes the flops and latches from
+dv/gate/asap7_seq_verilator.v, which restates the library's tables. For both simulators
+dv/gate/cells_to_assigns.pl rewrites each combinational cell as assignments built from the
 primitives of the cell's model, because Verilator takes far longer to inline one module per cell.
-Before the build, an Icarus testbench written by the same script compares every rewritten cell
+Before each build, an Icarus testbench written by the same script compares every rewritten cell
 type of the netlist with its model over all input values. Either check fails when the netlist, a
 cell or macro model, or its TEST PASSED line is missing.
 
@@ -733,3 +733,26 @@ dv/gate/tb_gate_xstart.v from them and fails on a netlist port of another width.
 to another unit, only the x-start check runs. Every input other than clk_i and rst_ni is then x in
 reset and 0 after it, and every 1-bit output and every output named for a valid, ready or irq is
 checked.
+
+Results
+~~~~~~~
+
+The pnr-size netlist of hfh from make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f holds
+1,795,070 cells, of which 853 are macros, 46,458 are reset flops and 189,746 are flops without
+reset. Neither check of make gate ran to its end on it, so both count as failed and are listed in
+dv/known_failing.txt. The Verilator build of top_smoke was stopped after 75 s in Verilator itself,
+at 8.5 GB, above the 6 GB allowed to it. The Icarus compile of the x-start check was killed by the
+kernel at 7.2 GB when the machine, shared with other jobs, ran out of memory, and a second run was
+stopped at 8.8 GB while still compiling. The hfh_ring netlist compiled in 1.2 GB, so the whole
+netlist needs about 14 GB.
+
+==========================================================  ==============================  ======
+Run                                                         Make target                     Result
+==========================================================  ==============================  ======
+x-start, hfh_sched netlist at the pnr size (18,482 cells)   gate GATE_UNIT=hfh_sched        PASS
+x-start, hfh_ring netlist at the pnr size (147,158 cells)   gate GATE_UNIT=hfh_ring         PASS
+top_smoke from rtl/ at the pnr size, ring 3, 23,017 cycles  gate-smoke-rtl                  PASS
+top_smoke from rtl/ at full size, ring 5, 23,017 cycles     gate-smoke-rtl (hfh_full.f)     PASS
+x-start, hfh netlist at the pnr size                        gate                            FAIL
+top_smoke, hfh netlist at the pnr size                      gate                            FAIL
+==========================================================  ==============================  ======

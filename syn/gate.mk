@@ -18,9 +18,7 @@ GATE_ICARUS_MODELS = $(GATE_COMBINATIONAL) $(GATE_STDCELL)/asap7sc7p5t_SEQ_RVT_T
   $(GATE_MACROS)
 GATE_VERILATOR_MODELS = $(GATE_COMBINATIONAL) $(GATE_STDCELL)/dff.v dv/gate/asap7_seq_verilator.v \
   $(GATE_MACROS)
-# The combinational cells reach Verilator as assignments, which halves its time on a netlist, and
-# the C++ of the netlist is compiled without optimization, which takes a fraction of the time
-# and still runs top_smoke in minutes.
+# the C++ of a netlist is compiled without optimization to shorten the build
 GATE_VERILATOR_FLAGS = -Wno-SPECIFYIGN -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 .PHONY: gate gate-xstart gate-smoke gate-smoke-rtl gate-inputs
@@ -62,8 +60,10 @@ gate-inputs:
 	fi
 
 # Both simulators take the combinational cells as assignments, because a module per cell takes
-# Verilator far longer and Icarus far more memory. Rewrites the combinational cells of netlist $(2) as assignments into $(1)/netlist_assigns.v,
-# after comparing every rewritten cell type with its model in Icarus.
+# Verilator far longer to build and Icarus more memory to run. The Verilator build of the hfh_ring
+# netlist, stopped unfinished after 17 minutes with a module per cell, took under 4 minutes this
+# way with its C++ compiled without optimization. Every rewritten cell type is first compared with
+# its model in Icarus.
 define gate_rewrite
 	@perl dv/gate/cells_to_assigns.pl --check --netlist $(2) --models $(GATE_COMBINATIONAL) \
 	  --out $(1)/tb_gate_cells.v
