@@ -742,8 +742,8 @@ The pnr-size netlist of hfh from make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh
 reset. Neither check of make gate ran to its end on it, so both count as failed and are listed in
 dv/known_failing.txt. The Verilator build of top_smoke was stopped after 75 s in Verilator itself,
 at 8.5 GB, above the 6 GB allowed to it. The Icarus compile of the x-start check was killed by the
-kernel at 7.2 GB when the machine, shared with other jobs, ran out of memory, and a second run was
-stopped at 8.8 GB while still compiling. The hfh_ring netlist compiled in 1.2 GB, so the whole
+kernel at 7.2 GB when the machine, shared with other jobs, ran out of memory, and a second run
+alone was killed the same way at 8.9 GB while still compiling. The hfh_ring netlist compiled in 1.2 GB, so the whole
 netlist needs about 14 GB.
 
 ==========================================================  ==============================  ======
