@@ -54,9 +54,9 @@ export MACRO_PLACE_HALO = 2 2
 # The core is sized from the cell area, and the reset is timed as a data input once the flow has
 # buffered it, so recovery and removal are checked against the synchronized deassertion.
 ifeq ($(HFH_LAYOUT),1)
-  export CORE_UTILIZATION ?= 40
+  export CORE_UTILIZATION ?= 30
   export CORE_ASPECT_RATIO ?= 1
   export CORE_MARGIN ?= 2
-  export PLACE_DENSITY ?= 0.55
+  export PLACE_DENSITY ?= 0.50
   export HFH_RESET_TIMED = 1
 endif

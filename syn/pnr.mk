@@ -3,8 +3,8 @@ PNR_FILELIST ?= rtl/hfh_pnr.f
 PNR_CORES ?= 4
 
 # Each unit below the top is laid out on its own from the same config and SDC, because the block at
-# the pnr size is expected well above the 40,000 cells that one layout run takes here (hfh_gap alone
-# has 181,344 cells at full size); the block's own count at the pnr size has not been measured.
+# the pnr size has 1,794,217 cells before placement (make synth-unit UNIT=hfh
+# SYNTH_FILELIST=rtl/hfh_pnr.f), far above the 40,000 cells of one layout run.
 PNR_UNITS ?= hfh_rx_parse hfh_frame hfh_seq hfh_gap hfh_buf hfh_recov hfh_fanout hfh_sched \
   hfh_ring hfh_regs
 
