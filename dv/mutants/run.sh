@@ -14,7 +14,7 @@ row_of() {
 # one row, applied to its own copy of rtl/ and run through the make test harness
 if [ "${1:-}" = --row ]; then
   id=$2
-  IFS=$'\t' read -r _ _ _ file line old new _ test _ <<< "$(row_of "$id")"
+  IFS=$'\t' read -r _ _ _ file line old new _ test status <<< "$(row_of "$id")"
   dir=build/mutants/$id
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -51,6 +51,18 @@ if [ "${1:-}" = --row ]; then
     time-out) echo time-out ;;
     *) echo harness-error ;;
   esac > "$dir/outcome"
+
+  # a row called equivalent runs its proof, and only a proof that exits 0 stands
+  if [[ $status =~ ^equivalent ]]; then
+    proof=dv/mutants/${id,,}/prove.sh
+    if [ ! -f "$proof" ]; then
+      echo missing > "$dir/proof"
+    elif bash "$proof" > "$dir/proof.log" 2>&1; then
+      echo proved > "$dir/proof"
+    else
+      echo failed > "$dir/proof"
+    fi
+  fi
   exit 0
 fi
 
@@ -131,10 +143,10 @@ if [ "${MUTANTS_ROWS_DONE:-0}" != 1 ]; then
 fi
 
 killed=0
-survived=0
+proved=0
+waived_rows=0
+uncovered=0
 other=0
-passed=0
-failed=0
 printf '%-5s %-9s %-8s %-28s %-10s %s\n' id unit class line operator outcome
 for id in "${ids[@]}"; do
   IFS=$'\t' read -r _ unit class file line _ _ operator _ status <<< "$(row_of "$id")"
@@ -142,29 +154,33 @@ for id in "${ids[@]}"; do
   case $outcome in
     killed)
       killed=$((killed + 1))
-      passed=$((passed + 1))
       ;;
     survived)
-      survived=$((survived + 1))
-      if [[ $status =~ ^(waived|equivalent) ]]; then
+      if [[ $status =~ ^waived ]]; then
+        waived_rows=$((waived_rows + 1))
         outcome="survived, $status"
-        passed=$((passed + 1))
+      elif [[ $status =~ ^equivalent ]]; then
+        proof=$(cat "build/mutants/$id/proof" 2> /dev/null || echo "not run")
+        if [ "$proof" = proved ]; then
+          proved=$((proved + 1))
+          outcome="survived, proof passed"
+        else
+          uncovered=$((uncovered + 1))
+          outcome="survived, proof $proof (see build/mutants/$id/proof.log)"
+        fi
       else
-        failed=$((failed + 1))
+        uncovered=$((uncovered + 1))
       fi
       ;;
     *)
       other=$((other + 1))
-      failed=$((failed + 1))
       ;;
   esac
   printf '%-5s %-9s %-8s %-28s %-10s %s\n' "$id" "$unit" "$class" "${file#rtl/}:$line" \
     "$operator" "$outcome"
 done
 
-echo "$killed killed, $survived survived"
-if [ $other -gt 0 ]; then
-  echo "$other rows did not run to a verdict (no-build, time-out, line-gone or harness-error)"
-fi
-echo "$passed passed, $failed failed"
-[ $failed -eq 0 ]
+echo "${#ids[@]} rows, $killed killed, $proved proved equivalent, $waived_rows waived," \
+  "$uncovered survived without cover, $other did not run (no-build, time-out, line-gone or" \
+  "harness-error)"
+[ $uncovered -eq 0 ] && [ $other -eq 0 ]
