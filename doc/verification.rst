@@ -644,13 +644,75 @@ Mutants
 
 Mutants are deliberate test bugs. A script draws 30 lines once with shuf across the units, half of
 them in control logic, and picks each line's fault from a fixed list of operators. The table of old
-text, new text and the test that must catch it is committed in dv/mutants/ before any run, a row
-leaves it only if it does not build or its line is gone, and later draws only add rows. Each mutant
-is applied to a copy of the RTL, never switched in the product, and run against its test. A build
-error or a wall-clock time-out is no kill, while the testbench's cycle watchdog is one. A survivor
-gets a new test or is proved equivalent with eqy or mcy, and at most two are waived, each with a
-reason. A unit's share of the 30 joins CI as soon as the unit's own tests first pass, without
-waiting for the top level.
+text, new text and the test that must catch it is committed in dv/mutants/mutants.tsv before any
+run, and later draws only add rows. Each mutant is applied to a copy of the RTL, never switched in
+the product, and run against its test. A build error or a wall-clock time-out is no kill, while the
+testbench's cycle watchdog is one. A survivor gets a test that kills it or a tool's proof that it is
+equivalent, and at most two rows are waived, each with a reason. A unit's share joins CI as soon as
+the unit's own tests first pass, without waiting for the top level.
+
+A row whose line is gone after a rewrite is placed again, under a new id, on the line that now does
+the same job. The hfh_sched rows M07, M08 and M09 lost their lines when hfh_sched began to choose
+and pop records itself, and their ids were later given to hfh_regs rows. They came back by hand as
+follows.
+
+======  ============================================  =====  =====================================================
+Before  Fault in the grant-based hfh_sched            Now    Fault on the line of today's hfh_sched
+======  ============================================  =====  =====================================================
+M07     the pending flag of a granted ring never set  M33    the mark that a queue popped in the last cycle still
+                                                             shows the popped record (blocked) never set
+M08     the deficit base cast two bits narrower in    M34    the cast of deficit_q for the visit sum
+        the visit sum, DeficitW + 1 to DeficitW - 1          (deficit_wide) from DeficitW + 2 to DeficitW bits
+M09     the not-empty compare of a lane queue         M35    the lane's present flag inverted, which is the item
+        inverted                                             count compared in advance in hfh_fanout_queue
+======  ============================================  =====  =====================================================
+
+A row whose status begins with "equivalent" has its proof in dv/mutants/ under the row's id
+(m10/prove.sh for M10), and run.sh runs it after the row's test. make mutants and make mutants-ci
+count such a row only when the test passes and the proof exits 0. A missing or failing proof fails
+the run, as a survivor without a proof does, and run.sh prints the number of rows, kills, proved
+rows, waived rows, survivors without cover and rows without a verdict.
+
+Most proofs call dv/mutants/prove_equiv.sh. Yosys reads the module once as it is and once with the
+row applied, equiv_make matches the two by name, opt_merge merges the cells that are alike in both,
+equiv_simple -seq 2 and equiv_induct -seq 2 prove the remaining equivalence points, and
+equiv_status -assert must find none unproven. The asynchronous reset is taken as synchronous
+(async2sync). Every flop is matched by name except those listed below, so a point proved over one
+clock step from matched points holds from reset on, and the proof is not bounded. In a module that
+holds hfh_ram_1r1w, the RAM is read as a black box and equiv_struct merges its two copies once their
+inputs are matched, so both copies read the same data. The proofs run in the full configuration,
+M30 also in the pnr one.
+
+=====  ================  =====================================================================  ===============
+Row    Module            Compared                                                               Points proved
+=====  ================  =====================================================================  ===============
+M10    hfh_fanout_queue  every output, next_bytes_o only while next_valid_o is high, because    3,757
+                         the architecture specification (hfh_fanout) declares
+                         queue_next_bytes_o unknown while queue_next_valid_o is low, with the
+                         register next_bytes_o left unmatched
+M15    hfh_sched         every output and flop                                                  7,318
+M16    hfh_gap_place     every output, the append fields only while append_valid_o is high,     SAT miter
+                         by sat -prove on the combinational module
+M19    hfh_regs_stats    every output and flop, with prev_valid_q and forward of each of the    19,889
+                         8 counter banks left unmatched
+M30    hfh_buf_quota     every output and flop                                                  18,223 (full),
+                                                                                                5,807 (pnr)
+M34    hfh_sched         every output and flop                                                  7,318
+=====  ================  =====================================================================  ===============
+
+A proof must fail when the fault is real. The M10 script fails with next_bytes_o compared in every
+cycle and with M12 applied in place of M10, the M15 flow leaves 384 points unproven with M14 and 496
+with M35, and the M19 flow leaves the 8 prev_valid_q points unproven when they are matched. The
+mask of M16 is not declared in either specification. hfh_gap_drain reads the append fields only
+under append_valid_i, which was found by reading hfh_gap.sv and hfh_gap_drain.sv, so that proof
+holds only for hfh_gap_place as hfh_gap uses it.
+
+M33 and M35 are killed by the unit test sched. M24 is caught by the unit test seq_judge, so CI
+builds no top-level copy for a mutant.
+
+One row is waived, M06, with its reason in the table. It sets the reset value of meta_q in
+hfh_frame_split, which the first beat of every packet loads before a descriptor of the packet reads
+it, and it has no tool proof.
 
 Coverage
 --------
