@@ -700,9 +700,10 @@ M30    hfh_buf_quota     every output and flop                                  
 M34    hfh_sched         every output and flop                                                  7,318
 =====  ================  =====================================================================  ===============
 
-A proof must fail when the fault is real. The M10 script fails with next_bytes_o compared in every
-cycle and with M12 applied in place of M10, the M15 flow leaves 384 points unproven with M14 and 496
-with M35, and the M19 flow leaves the 8 prev_valid_q points unproven when they are matched. The
+A proof must fail when the fault is real. The M15 flow leaves 384 points unproven with M14 and 496
+with M35, and the M19 flow leaves the 8 prev_valid_q points unproven when they are matched. An
+earlier form of the M10 script, without opt_merge, failed with next_bytes_o compared in every cycle
+and with M12 applied in place of M10. The
 mask of M16 is not declared in either specification. hfh_gap_drain reads the append fields only
 under append_valid_i, which was found by reading hfh_gap.sv and hfh_gap_drain.sv, so that proof
 holds only for hfh_gap_place as hfh_gap uses it.
