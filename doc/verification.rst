@@ -676,12 +676,13 @@ rows, waived rows, survivors without cover and rows without a verdict.
 Most proofs call dv/mutants/prove_equiv.sh. Yosys reads the module once as it is and once with the
 row applied, equiv_make matches the two by name, opt_merge merges the cells that are alike in both,
 equiv_simple -seq 2 and equiv_induct -seq 2 prove the remaining equivalence points, and
-equiv_status -assert must find none unproven. The asynchronous reset is taken as synchronous
-(async2sync). Every flop is matched by name except those listed below, so a point proved over one
-clock step from matched points holds from reset on, and the proof is not bounded. In a module that
-holds hfh_ram_1r1w, the RAM is read as a black box and equiv_struct merges its two copies once their
-inputs are matched, so both copies read the same data. The proofs run in the full configuration,
-M30 also in the pnr one.
+equiv_status -assert must find none unproven. opt_clean drops the points that reach no output, such
+as a counter that only assertions read, because the proof reads the RTL with SYNTHESIS defined. The
+asynchronous reset is taken as synchronous (async2sync). Every flop is matched by name except those
+listed below, so a point proved over one clock step from matched points holds from reset on, and
+the proof is not bounded. In a module that holds hfh_ram_1r1w, the RAM is read as a black box and
+equiv_struct merges its two copies once their inputs are matched, so both copies read the same
+data. The proofs run in the full configuration, M30 also in the pnr one.
 
 =====  ================  =====================================================================  ===============
 Row    Module            Compared                                                               Points proved
@@ -690,23 +691,25 @@ M10    hfh_fanout_queue  every output, next_bytes_o only while next_valid_o is h
                          the architecture specification (hfh_fanout) declares
                          queue_next_bytes_o unknown while queue_next_valid_o is low, with the
                          register next_bytes_o left unmatched
-M15    hfh_sched         every output and flop                                                  7,318
+M15    hfh_sched         every output                                                           7,318
 M16    hfh_gap_place     every output, the append fields only while append_valid_o is high,     SAT miter
                          by sat -prove on the combinational module
-M19    hfh_regs_stats    every output and flop, with prev_valid_q and forward of each of the    19,889
-                         8 counter banks left unmatched
-M30    hfh_buf_quota     every output and flop                                                  18,223 (full),
+M19    hfh_regs_stats    every output, with prev_valid_q and forward of each of the 8 counter   19,889
+                         banks left unmatched
+M30    hfh_buf_quota     every output                                                           18,223 (full),
                                                                                                 5,807 (pnr)
-M34    hfh_sched         every output and flop                                                  7,318
+M34    hfh_sched         every output                                                           7,318
 =====  ================  =====================================================================  ===============
 
 A proof must fail when the fault is real. The M15 flow leaves 384 points unproven with M14 and 496
-with M35, and the M19 flow leaves the 8 prev_valid_q points unproven when they are matched. An
-earlier form of the M10 script, without opt_merge, failed with next_bytes_o compared in every cycle
-and with M12 applied in place of M10. The
-mask of M16 is not declared in either specification. hfh_gap_drain reads the append fields only
-under append_valid_i, which was found by reading hfh_gap.sv and hfh_gap_drain.sv, so that proof
-holds only for hfh_gap_place as hfh_gap uses it.
+with M35, the M10 flow leaves 17 unproven with next_bytes_o compared in every cycle, and the M19
+flow leaves the 8 prev_valid_q points unproven when they are matched. M12 passes the M10 flow,
+because committed_q of hfh_fanout_queue is read only by its assertions, so only a check that reads
+committed_q can kill it.
+
+The mask of M16 is not declared in either specification. That hfh_gap_drain reads the append fields
+only under append_valid_i was found by reading hfh_gap.sv and hfh_gap_drain.sv, so the M16 proof
+holds for hfh_gap_place as hfh_gap uses it, and a proof on the whole of hfh_gap is still missing.
 
 M33 and M35 are killed by the unit test sched. M24 is caught by the unit test seq_judge, so CI
 builds no top-level copy for a mutant.
