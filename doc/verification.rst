@@ -168,7 +168,7 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the recov_ tests a
    * - seq_judge
      - one lane against the sequencing model (dv/ref/hfh_ref_seq.c) and a test-only model of hfh_gap, hfh_buf and hfh_recov (dv/unit/seq_common), comparing every lane item, its bytes and the counter increments per channel: first-packet synchronization, cut-through, duplicates of both lines, fills at the bottom, top and middle of gaps and of a whole gap, the fifth-gap refusal, heartbeats at E and above H with the gap lost at window expiry, provisional abort, the 512-message table limit, a long message ahead of a short one on A (design review D4), A and B aligned at one message per cycle and B two cycles behind (D10, and the forwarding counterexample), then three rounds of random A/B feeds with skew, loss, different packet boundaries per line, heartbeats, A_ONLY and B_ONLY, a 4-byte sequence that wraps and packet sequencing, with beat backpressure, drain pauses and command stalls. A line R resend of a packet-sequenced packet E from message 0 after line B delivered part of it is checked against the model. Four directed cases are checked against records and counters that the test writes from the rules of the specification instead of the model: a quota refusal of message 0 of packet E while the channel drains, whose later messages are refused, a provisional packet that the other line delivers in part, whose close drains the rest, a snapshot whose cut closes the head gap and drains the run behind it from q + 1 (the model has no snapshots), and a packet-sequenced run inside a gap that skips an index and so closes without the end of its packet and is refused (the model holds a packet inside a gap message by message). The first two also run alone as the test seq_packet_rules. Not covered yet: a reset in mid-traffic
    * - seq_order
-     - the rounds of seq_judge with the delivery order checker of dv/formal bound into hfh_seq, which asserts that within an epoch the MESSAGE items of a channel leave with rising position and index
+     - the rounds of seq_judge with the delivery order checker of dv/formal bound into hfh_seq, which asserts that within an epoch the MESSAGE items of a channel leave with rising position (modulo the sequence width) and index
    * - seq_drain_lost_part
      - packet sequencing, a lost head gap over a packet E that is partly delivered while part of E waits on the drain list, with the GAP record and the later messages of packet E as duplicates written from the rule of the architecture specification (Classification)
    * - seq_recovered_packet
@@ -600,10 +600,13 @@ Delivery order
 ~~~~~~~~~~~~~~
 
 hfh_seq has no proof. Its checker asserts that within an epoch the MESSAGE items of a channel leave
-on lane_flit_o with rising position and index, so that none leaves twice or out of order. In the
-seq_order unit test, which runs the rounds of seq_judge with the checker bound, the property fails
-in the first random round, which is listed in dv/known_failing.txt. A formal top for hfh_seq needs the descriptor and beat streams of two
-ports and the recovery stream, hfh_gap's commands, events and drain, the quota answer and the
+on lane_flit_o with rising position and index, so that none leaves twice or out of order. Positions
+are compared modulo 2\ :sup:`w` with the sequence width of the channel's profile (interface
+specification, Messages and positions), so a channel with a 4-byte sequence passes from 0xFFFFFFFF
+to 0 within one epoch. The channel's expectation restarts at each of its SESSION items, because a
+channel that is enabled again starts at epoch 0 and can repeat an epoch of its previous use. The
+seq_order unit test runs the rounds of seq_judge with the checker bound. A formal top for hfh_seq
+needs the descriptor and beat streams of two ports and the recovery stream, hfh_gap's commands, events and drain, the quota answer and the
 commands of hfh_recov, and a small sequence width, which hfh_pkg fixes at 64 bits (PositionW), so
 it is not written.
 
