@@ -268,7 +268,7 @@ The remaining top-level tests cover the corner cases and the review findings.
    * - top_quota_change
      - one channel holds 1,600 cells behind a gap, a second channel's reservation raise to one cell beyond the total less COMMITTED_CELLS is refused (SLVERR, ERROR_STATUS.RESERVE) and one to exactly that figure is taken, after which the first channel is refused and the second is granted within its reservation with the pool at the total; the reservation is then lowered and COMMITTED_CELLS follows the use down (design review D7)
    * - top_quota_lower
-     - a channel filled behind a gap by both lines back to back with alternate packets of 24-byte messages, so its lane holds close to one message per cycle, has its cap lowered to 0 above a reservation of 16 cells, and a second channel has its reservation lowered from 4,096 to 16 cells with no cap. From 16 cycles after COMMIT.PENDING clears, CELLS_USED stays put for 4,000 cycles while REFUSED rises. The channels are then disabled and CELLS_USED reads 0
+     - a channel filled behind a gap by both lines at line rate with alternate packets of 24-byte messages has its cap lowered to 0 above a reservation of 16 cells, and a second channel has its reservation lowered from 4,096 to 16 cells with no cap. From 16 cycles after COMMIT.PENDING clears, CELLS_USED stays put for 4,000 cycles while REFUSED rises. No port drops a frame. The channels are then disabled, and each one's CELLS_USED reaches 0 within 1,000 cycles plus two per held cell
    * - top_back_to_back
      - the same frames of 59 24-byte messages (about 1,500 bytes) on both lines of a pair back to back at line rate, B level with A, 3 cycles behind and 5 cycles ahead; every message delivered once and in order under the RTL assertions, latency from the last byte to the AW reported
    * - top_corrupt_frame

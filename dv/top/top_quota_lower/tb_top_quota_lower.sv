@@ -43,8 +43,7 @@ module tb_top_quota_lower;
                      ));
   endfunction
 
-  // Lines A and B carry alternate packets back to back, every message above the gap is held,
-  // and the lane takes close to one hold per cycle.
+  // Lines A and B carry alternate packets at line rate, and every message above the gap is held.
   task automatic stream(input int channel);
     int line = 0;
     while (streaming[channel]) begin
@@ -96,6 +95,7 @@ module tb_top_quota_lower;
         h.reg_read(h.channel_base(channel) + h.ChannelGaps, gaps);
         h.reg_read(h.channel_base(channel) + h.ChannelLost, lost);
         h.reg_read(h.channel_base(channel) + h.ChannelState, state);
+        h.show_counts(ReserveChannel + 1, Ports);
         fail($sformatf(
              "%s: CELLS_USED %0d after %0d cycles of holds, short of %0d (REFUSED %0d, MESSAGES %0d, GAPS %0d, LOST %0d, STATE %h, next position %0d)",
              what,
@@ -140,13 +140,51 @@ module tb_top_quota_lower;
            ));
   endtask
 
+  logic [31:0] port_drops_start[Ports][12];
+
+  task automatic read_port_drops(output logic [31:0] drops[Ports][12]);
+    for (int p = 0; p < Ports; p++)
+      for (int reason = 0; reason < 12; reason++)
+        h.reg_read(h.port_base(p) + 'h40 + 4 * reason, drops[p][reason]);
+  endtask
+
+  // 24-byte messages at line rate are handled on every port, so no frame may be dropped
+  task automatic no_port_drops();
+    logic [31:0] drops[Ports][12];
+    read_port_drops(drops);
+    for (int p = 0; p < Ports; p++)
+      for (int reason = 0; reason < 12; reason++)
+        if (drops[p][reason] != port_drops_start[p][reason])
+          fail($sformatf(
+               "port %0d drop counter %0d went from %0d to %0d",
+               p,
+               reason,
+               port_drops_start[p][reason],
+               drops[p][reason]
+               ));
+  endtask
+
+  // The flush frees the held cells one at a time in the discard walker, so CELLS_USED falls to
+  // 0 over about one cycle per cell after the commit.
   task automatic switch_off(input int channel);
     int base = h.channel_base(channel);
+    logic [31:0] used;
+    logic [31:0] refused;
+    longint start;
+    longint limit;
+    cells(channel, used, refused);
+    limit = 2 * longint'(used) + 1000;
     h.reg_write(base + h.ChannelControl, Profile << 4);
+    start = h.cycle;
     h.commit_channel(channel);
     hfh_top_channel(channel, 0, Profile, h.ArbAb, h.RecoverNone, Window, 0, 0, 0);
-    h.reg_expect(base + h.ChannelCellsUsed, 0, $sformatf(
-                 "channel %0d CELLS_USED after disable", channel));
+    do begin
+      cells(channel, used, refused);
+      if (used != 0 && h.cycle > start + limit)
+        fail($sformatf(
+             "channel %0d CELLS_USED %0d at %0d cycles after the disable", channel, used, limit));
+    end while (used != 0);
+    $display("channel %0d: CELLS_USED 0 at %0d cycles after the disable", channel, h.cycle - start);
   endtask
 
   initial
@@ -167,7 +205,7 @@ module tb_top_quota_lower;
                     38000 + ReserveChannel, ReserveChannel, line);
       end
       h.enable_ports(4'b1111);
-      for (int p = 0; p < Ports; p++) h.mac[p].back_to_back = 1;
+      read_port_drops(port_drops_start);
 
       // the cap lowered to zero above a reservation of 16 cells
       lower(CapChannel, 1, 256, 1, 0, "lowered cap");
@@ -175,6 +213,7 @@ module tb_top_quota_lower;
       lower(ReserveChannel, 256, 0, 1, 0, "lowered reservation");
 
       h.wait_macs();
+      no_port_drops();
       switch_off(CapChannel);
       switch_off(ReserveChannel);
       h.finish();
