@@ -328,7 +328,7 @@ stays small.
    * - recov_empty_last
      - the first answer to a request is a heartbeat alone in a frame flagged LAST. The gap is asked for again before a request timeout of 50 ticks could have expired (49 tick periods after the first request was read), with TIMEOUTS 0, and the second answer fills it
    * - recov_lost_bound
-     - 24 channels each hold a head gap of 60 positions that the server fills one message per answer, so it is never lost, and three single lost positions behind it whose requests are never answered. Once 40 requests have timed out, a new gap on a channel of each lane is asked for within 40 ticks and recovered. The head gaps are then answered whole, and each lost position is named by its own GAP record with LOST 3 per channel
+     - 24 channels with a request timeout of 30 ticks and no retries each hold a head gap of 60 positions that the server fills one message per answer, so it is never lost, and three single lost positions behind it whose requests are never answered. Once 40 requests have timed out, a new gap on a channel of each lane is asked for within 40 ticks and recovered. The head gaps are then answered whole, and each lost position is named by its own GAP record with LOST 3 per channel
    * - gap_ab_loss
      - independent loss on each line filled inside the gap window, one to four gaps held and drained, the fifth gap refused
    * - gap_exhaust

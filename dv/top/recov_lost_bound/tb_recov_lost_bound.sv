@@ -9,7 +9,13 @@ module tb_recov_lost_bound;
   localparam int FreshBase = 40;
   localparam int Rings = 4;
   localparam int Window = 1;
-  localparam int Timeout = 3;
+  // The timeout must outlast the wait for an answer. A request record is covered by a writeback
+  // within two write latencies and the writeback lands a write latency later, about 1,000 cycles
+  // with the host model's 336 at most, and once the heads are released the 24 whole answers
+  // share the recovery stream at 16 bytes per cycle, up to 24 x 5,376 bytes of credit or 8,064
+  // cycles. A timeout of N ticks can expire N - 1 tick periods after its request, so 30 ticks
+  // allow at least 9,280 cycles.
+  localparam int Timeout = 30;
   localparam int Tick = 320;
   localparam int LostTimeouts = 40;
   localparam int FreshLimit = 40 * Tick;
