@@ -168,7 +168,7 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the recov_ tests a
    * - seq_judge
      - one lane against the sequencing model (dv/ref/hfh_ref_seq.c) and a test-only model of hfh_gap, hfh_buf and hfh_recov (dv/unit/seq_common), comparing every lane item, its bytes and the counter increments per channel: first-packet synchronization, cut-through, duplicates of both lines, fills at the bottom, top and middle of gaps and of a whole gap, the fifth-gap refusal, heartbeats at E and above H with the gap lost at window expiry, provisional abort, the 512-message table limit, a long message ahead of a short one on A (design review D4), A and B aligned at one message per cycle and B two cycles behind (D10, and the forwarding counterexample), then three rounds of random A/B feeds with skew, loss, different packet boundaries per line, heartbeats, A_ONLY and B_ONLY, a 4-byte sequence that wraps and packet sequencing, with beat backpressure, drain pauses and command stalls. A line R resend of a packet-sequenced packet E from message 0 after line B delivered part of it is checked against the model. Four directed cases are checked against records and counters that the test writes from the rules of the specification instead of the model: a quota refusal of message 0 of packet E while the channel drains, whose later messages are refused, a provisional packet that the other line delivers in part, whose close drains the rest, a snapshot whose cut closes the head gap and drains the run behind it from q + 1 (the model has no snapshots), and a packet-sequenced run inside a gap that skips an index and so closes without the end of its packet and is refused (the model holds a packet inside a gap message by message). The first two also run alone as the test seq_packet_rules. Not covered yet: a reset in mid-traffic
    * - seq_order
-     - the rounds of seq_judge with the delivery order checker of dv/formal bound into hfh_seq, which asserts that within an epoch the MESSAGE items of a channel leave with rising position and index
+     - the rounds of seq_judge with the delivery order checker of dv/formal bound into hfh_seq, which asserts that within an epoch the MESSAGE items of a channel leave with rising position (modulo the sequence width) and index
    * - seq_drain_lost_part
      - packet sequencing, a lost head gap over a packet E that is partly delivered while part of E waits on the drain list, with the GAP record and the later messages of packet E as duplicates written from the rule of the architecture specification (Classification)
    * - seq_recovered_packet
@@ -268,7 +268,7 @@ The remaining top-level tests cover the corner cases and the review findings.
    * - top_quota_change
      - one channel holds 1,600 cells behind a gap, a second channel's reservation raise to one cell beyond the total less COMMITTED_CELLS is refused (SLVERR, ERROR_STATUS.RESERVE) and one to exactly that figure is taken, after which the first channel is refused and the second is granted within its reservation with the pool at the total; the reservation is then lowered and COMMITTED_CELLS follows the use down (design review D7)
    * - top_quota_lower
-     - a channel filled behind a gap by both lines back to back with alternate packets of 24-byte messages, so its lane holds close to one message per cycle, has its cap lowered to 0 above a reservation of 16 cells, and a second channel has its reservation lowered from 4,096 to 16 cells with no cap. From 16 cycles after COMMIT.PENDING clears, CELLS_USED stays put for 4,000 cycles while REFUSED rises. The channels are then disabled and CELLS_USED reads 0
+     - a channel filled behind a gap by both lines at line rate with alternate packets of 24-byte messages has its cap lowered to 0 above a reservation of 16 cells, and a second channel has its reservation lowered from 4,096 to 16 cells with no cap. From 16 cycles after COMMIT.PENDING clears, CELLS_USED stays put for 4,000 cycles while REFUSED rises. No port drops a frame. The channels are then disabled, and each one's CELLS_USED reaches 0 within 1,000 cycles plus two per held cell
    * - top_back_to_back
      - the same frames of 59 24-byte messages (about 1,500 bytes) on both lines of a pair back to back at line rate, B level with A, 3 cycles behind and 5 cycles ahead; every message delivered once and in order under the RTL assertions, latency from the last byte to the AW reported
    * - top_corrupt_frame
@@ -328,7 +328,7 @@ stays small.
    * - recov_empty_last
      - the first answer to a request is a heartbeat alone in a frame flagged LAST. The gap is asked for again before a request timeout of 50 ticks could have expired (49 tick periods after the first request was read), with TIMEOUTS 0, and the second answer fills it
    * - recov_lost_bound
-     - 24 channels each hold a head gap of 60 positions that the server fills one message per answer, so it is never lost, and three single lost positions behind it whose requests are never answered. Once 40 requests have timed out, a new gap on a channel of each lane is asked for within 40 ticks and recovered. The head gaps are then answered whole, and each lost position is named by its own GAP record with LOST 3 per channel
+     - 24 channels with a request timeout of 30 ticks and no retries each hold a head gap of 60 positions that the server fills one message per answer, so it is never lost, and three single lost positions behind it whose requests are never answered. Once 40 requests have timed out, a new gap on a channel of each lane is asked for within 40 ticks and recovered. The head gaps are then answered whole, and each lost position is named by its own GAP record with LOST 3 per channel
    * - gap_ab_loss
      - independent loss on each line filled inside the gap window, one to four gaps held and drained, the fifth gap refused
    * - gap_exhaust
@@ -600,10 +600,13 @@ Delivery order
 ~~~~~~~~~~~~~~
 
 hfh_seq has no proof. Its checker asserts that within an epoch the MESSAGE items of a channel leave
-on lane_flit_o with rising position and index, so that none leaves twice or out of order. In the
-seq_order unit test, which runs the rounds of seq_judge with the checker bound, the property fails
-in the first random round, which is listed in dv/known_failing.txt. A formal top for hfh_seq needs the descriptor and beat streams of two
-ports and the recovery stream, hfh_gap's commands, events and drain, the quota answer and the
+on lane_flit_o with rising position and index, so that none leaves twice or out of order. Positions
+are compared modulo 2\ :sup:`w` with the sequence width of the channel's profile (interface
+specification, Messages and positions), so a channel with a 4-byte sequence passes from 0xFFFFFFFF
+to 0 within one epoch. The channel's expectation restarts at each of its SESSION items, because a
+channel that is enabled again starts at epoch 0 and can repeat an epoch of its previous use. The
+seq_order unit test runs the rounds of seq_judge with the checker bound. A formal top for hfh_seq
+needs the descriptor and beat streams of two ports and the recovery stream, hfh_gap's commands, events and drain, the quota answer and the
 commands of hfh_recov, and a small sequence width, which hfh_pkg fixes at 64 bits (PositionW), so
 it is not written.
 
