@@ -5,6 +5,7 @@ GATE_RESULTS = $(SYNTH_DIR)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base
 GATE_NETLIST ?= $(firstword $(wildcard $(GATE_RESULTS)/1_synth.v) $(GATE_RESULTS)/1_2_yosys.v)
 GATE_DIR = $(BUILD)/gate/$(GATE_UNIT)
 GATE_BUILD_TIMEOUT ?= 3600
+GATE_CONE_MEMORY ?= 7340032
 GATE_RUN_TIMEOUT ?= 3600
 
 GATE_DEFINES = $(shell sed -n 's/^\(+define+[^[:space:]]*\).*/\1/p' $(GATE_FILELIST))
@@ -13,6 +14,9 @@ GATE_COMBINATIONAL = $(addprefix $(GATE_STDCELL)/,asap7sc7p5t_AO_RVT_TT_201020.v
   asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v)
 GATE_MACROS = $(wildcard syn/models/fake*.sv)
+GATE_LIBERTY = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
+  asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib)
 # Icarus reads the library's own flops, Verilator the restated ones
 GATE_ICARUS_MODELS = $(GATE_COMBINATIONAL) $(GATE_STDCELL)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
   $(GATE_MACROS)
@@ -21,7 +25,7 @@ GATE_VERILATOR_MODELS = $(GATE_COMBINATIONAL) $(GATE_STDCELL)/dff.v dv/gate/asap
 # the C++ of a netlist is compiled without optimization to shorten the build
 GATE_VERILATOR_FLAGS = -Wno-SPECIFYIGN -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
-.PHONY: gate gate-xstart gate-smoke gate-smoke-rtl gate-inputs
+.PHONY: gate gate-xstart gate-cone gate-smoke gate-smoke-rtl gate-inputs
 
 # both checks run, and either failing fails the target, while a unit other than hfh has only
 # the x-start check
@@ -42,7 +46,7 @@ gate-inputs:
 	  exit 1; fi
 	@if [ -z "$${FLOW_HOME:-}" ]; then echo "gate: FLOW_HOME is not set" >&2; exit 1; fi
 	@for model in $(GATE_COMBINATIONAL) $(GATE_STDCELL)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
-	  $(GATE_STDCELL)/dff.v; do \
+	  $(GATE_STDCELL)/dff.v $(GATE_LIBERTY); do \
 	  [ -s $$model ] || { echo "gate: cell model $$model is missing" >&2; exit 1; }; done
 	@if [ -z "$(GATE_MACROS)" ]; then echo "gate: no macro model under syn/models" >&2; exit 1; fi
 	@rm -rf $(GATE_DIR)/rules; mkdir -p $(GATE_DIR)/rules
@@ -53,10 +57,11 @@ gate-inputs:
 	  $(GATE_DIR)/rules/Vtb_gate_rules | grep -v '^- ' > $(GATE_DIR)/rules/rules.txt; \
 	  [ -s $(GATE_DIR)/rules/rules.txt ]; \
 	  perl dv/gate/xstart_ports.pl --netlist $(GATE_NETLIST) --top hfh \
-	    --rules $(GATE_DIR)/rules/rules.txt --out $(GATE_DIR)/rules/xstart_ports.vh; \
+	    --rules $(GATE_DIR)/rules/rules.txt --out $(GATE_DIR)/rules/xstart_ports.vh \
+	    --cone $(GATE_DIR)/rules/wrapper.v; \
 	else \
 	  perl dv/gate/xstart_ports.pl --netlist $(GATE_NETLIST) --top $(GATE_UNIT) \
-	    --out $(GATE_DIR)/rules/xstart_ports.vh; \
+	    --out $(GATE_DIR)/rules/xstart_ports.vh --cone $(GATE_DIR)/rules/wrapper.v; \
 	fi
 
 # Both simulators take the combinational cells as assignments, because a module per cell takes
@@ -76,17 +81,46 @@ define gate_rewrite
 	  --out $(1)/netlist_assigns.v
 endef
 
+# The x-start check observes only the checked output bits, so it runs on the netlist cut to their
+# fan-in. The wrapper from xstart_ports.pl drives those bits alone, and opt_clean on the flattened
+# wrapper keeps every cell, flop and macro with a path to one of them, through any number of flops
+# and macros. A removed cell reaches no checked bit, so the cut netlist gives exactly the values of
+# the whole one on every checked bit. select with %ci* was not used, because it follows whole
+# wires (m_axi_o would bring in the write data) and walks the design once per level.
+# GATE_CONE_MEMORY (KB) bounds the address space of Yosys.
+gate-cone: gate-inputs
+	@rm -rf $(GATE_DIR)/cone; mkdir -p $(GATE_DIR)/cone/modules
+	@cp $(GATE_DIR)/rules/wrapper.v $(GATE_DIR)/cone/wrapper.v
+	@awk -v dir=$(GATE_DIR)/cone/modules 'BEGIN { part = 0 } \
+	  { print > sprintf("%s/%04d.v", dir, part) } \
+	  /^endmodule/ { close(sprintf("%s/%04d.v", dir, part)); part++ }' $(GATE_NETLIST)
+	@echo "gate cone $(GATE_UNIT): cutting $(GATE_NETLIST) to the fan-in of the checked outputs"
+	@status=0; \
+	( ulimit -v $(GATE_CONE_MEMORY); \
+	  GATE_CONE_LIBERTY="$(GATE_LIBERTY)" GATE_CONE_MACROS="$(GATE_MACROS)" \
+	  GATE_CONE_DIR=$(GATE_DIR)/cone GATE_CONE_TOP=$(GATE_UNIT) \
+	  /usr/bin/time -v -o $(GATE_DIR)/cone/yosys.time \
+	  timeout -k 10 $(GATE_BUILD_TIMEOUT) yosys -q -l $(GATE_DIR)/cone/yosys.log -c syn/gate_cone.tcl \
+	  > /dev/null 2>&1 ) || status=$$?; \
+	grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/cone/yosys.time || true; \
+	if [ $$status -ne 0 ] || [ ! -s $(GATE_DIR)/cone/netlist.v ]; then \
+	  tail -n 20 $(GATE_DIR)/cone/yosys.log; \
+	  echo "gate cone $(GATE_UNIT): FAILED with status $$status, see $(GATE_DIR)/cone/yosys.log" >&2; \
+	  exit 1; fi
+	@rm -rf $(GATE_DIR)/cone/modules
+	@perl dv/gate/netlist_cells.pl $(GATE_DIR)/cone/netlist.v $(GATE_ICARUS_MODELS)
+
 # every flop, RAM word and payload input starts at x in Icarus
-gate-xstart: gate-inputs
+gate-xstart: gate-cone
 	@rm -rf $(GATE_DIR)/xstart; mkdir -p $(GATE_DIR)/xstart
-	@echo "gate x-start $(GATE_UNIT) on $(GATE_NETLIST)"
-	@perl dv/gate/netlist_cells.pl $(GATE_NETLIST) $(GATE_ICARUS_MODELS)
-	$(call gate_rewrite,$(GATE_DIR)/xstart,$(GATE_NETLIST))
+	@echo "gate x-start $(GATE_UNIT) on $(GATE_DIR)/cone/netlist.v, cut from $(GATE_NETLIST)"
+	$(call gate_rewrite,$(GATE_DIR)/xstart,$(GATE_DIR)/cone/netlist.v)
 	@# the SEQ library's edge paths under ifnone give a "sorry", which leaves them untimed
 	@/usr/bin/time -o $(GATE_DIR)/xstart/build.time -f '%e s wall, %M KB peak' \
 	  iverilog -g2012 -o $(GATE_DIR)/xstart/tb.vvp -s tb_gate_xstart -I $(GATE_DIR)/rules \
 	  dv/gate/tb_gate_xstart.v $(GATE_ICARUS_MODELS) $(GATE_DIR)/xstart/netlist_assigns.v \
 	  > $(GATE_DIR)/xstart/build.log 2>&1 || { cat $(GATE_DIR)/xstart/build.log; exit 1; }
+	@echo "gate x-start: built in $$(cat $(GATE_DIR)/xstart/build.time)"
 	@status=0; \
 	/usr/bin/time -o $(GATE_DIR)/xstart/run.time -f '%e s wall, %M KB peak' \
 	  timeout -k 10 $(GATE_RUN_TIMEOUT) vvp -n $(GATE_DIR)/xstart/tb.vvp \
