@@ -95,6 +95,18 @@ gate-cone: gate-inputs
 	  { print > sprintf("%s/%04d.v", dir, part) } \
 	  /^endmodule/ { close(sprintf("%s/%04d.v", dir, part)); part++ }' $(GATE_NETLIST)
 	@echo "gate cone $(GATE_UNIT): cutting $(GATE_NETLIST) to the fan-in of the checked outputs"
+	@# read_verilog keeps the syntax tree of every module it reads, which for the hfh netlist took
+	@# more than 7 GB before the flatten, so each module is converted to RTLIL by its own Yosys
+	@for part in $(GATE_DIR)/cone/modules/*.v; do \
+	  ( ulimit -v $(GATE_CONE_MEMORY); \
+	    /usr/bin/time -a -o $(GATE_DIR)/cone/convert.time -f '%e %M' \
+	    yosys -q -l $${part%.v}.log -p "read_verilog $$part; attrmap -remove src; write_rtlil $${part%.v}.il" \
+	    > /dev/null 2>&1 ) || { tail -n 20 $${part%.v}.log; \
+	    echo "gate cone $(GATE_UNIT): the conversion of $$part failed" >&2; exit 1; }; \
+	  rm $$part; done
+	@awk '{ wall += $$1; if ($$2 > peak) peak = $$2 } \
+	  END { printf "gate cone: %d modules converted in %.0f s, at most %d KB each\n", NR, wall, peak }' \
+	  $(GATE_DIR)/cone/convert.time
 	@status=0; \
 	( ulimit -v $(GATE_CONE_MEMORY); \
 	  GATE_CONE_LIBERTY="$(GATE_LIBERTY)" GATE_CONE_MACROS="$(GATE_MACROS)" \

@@ -6,9 +6,9 @@ foreach model $::env(GATE_CONE_MACROS) {
   yosys read_verilog -sv -lib $model
 }
 
-# one file per netlist module, so that only one module's syntax tree is held at a time
-foreach part [lsort [glob $::env(GATE_CONE_DIR)/modules/*.v]] {
-  yosys read_verilog $part
+# the netlist modules, each already converted to RTLIL on its own
+foreach part [lsort [glob $::env(GATE_CONE_DIR)/modules/*.il]] {
+  yosys read_rtlil $part
 }
 yosys read_verilog $::env(GATE_CONE_DIR)/wrapper.v
 set top $::env(GATE_CONE_TOP)
