@@ -6,6 +6,7 @@ GATE_NETLIST ?= $(firstword $(wildcard $(GATE_RESULTS)/1_synth.v) $(GATE_RESULTS
 GATE_DIR = $(BUILD)/gate/$(GATE_UNIT)
 GATE_BUILD_TIMEOUT ?= 3600
 GATE_CONE_MEMORY ?= 7340032
+GATE_XSTART_MEMORY ?= 6291456
 GATE_RUN_TIMEOUT ?= 3600
 
 GATE_DEFINES = $(shell sed -n 's/^\(+define+[^[:space:]]*\).*/\1/p' $(GATE_FILELIST))
@@ -87,8 +88,12 @@ endef
 # and macros. A removed cell reaches no checked bit, so the cut netlist gives exactly the values of
 # the whole one on every checked bit. select with %ci* was not used, because it follows whole
 # wires (m_axi_o would bring in the write data) and walks the design once per level.
-# GATE_CONE_MEMORY (KB) bounds the address space of Yosys.
-gate-cone: gate-inputs
+# GATE_CONE_MEMORY (KB) bounds the address space of each Yosys. The cut is kept until the netlist
+# or its scripts change, because it takes about 20 minutes on the hfh netlist.
+gate-cone: $(GATE_DIR)/cone/netlist.v
+
+$(GATE_DIR)/cone/netlist.v: $(GATE_NETLIST) syn/gate_cone.tcl dv/gate/xstart_ports.pl \
+  dv/gate/hfh_gate_rules.sv rtl/hfh_pkg.sv | gate-inputs
 	@rm -rf $(GATE_DIR)/cone; mkdir -p $(GATE_DIR)/cone/modules
 	@cp $(GATE_DIR)/rules/wrapper.v $(GATE_DIR)/cone/wrapper.v
 	@awk -v dir=$(GATE_DIR)/cone/modules 'BEGIN { part = 0 } \
@@ -116,19 +121,20 @@ gate-cone: gate-inputs
 	  > /dev/null 2>&1 ) || status=$$?; \
 	grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/cone/yosys.time || true; \
 	if [ $$status -ne 0 ] || [ ! -s $(GATE_DIR)/cone/netlist.v ]; then \
-	  tail -n 20 $(GATE_DIR)/cone/yosys.log; \
+	  rm -f $(GATE_DIR)/cone/netlist.v; tail -n 20 $(GATE_DIR)/cone/yosys.log; \
 	  echo "gate cone $(GATE_UNIT): FAILED with status $$status, see $(GATE_DIR)/cone/yosys.log" >&2; \
 	  exit 1; fi
 	@rm -rf $(GATE_DIR)/cone/modules
-	@perl dv/gate/netlist_cells.pl $(GATE_DIR)/cone/netlist.v $(GATE_ICARUS_MODELS)
 
 # every flop, RAM word and payload input starts at x in Icarus
-gate-xstart: gate-cone
+gate-xstart: gate-inputs gate-cone
 	@rm -rf $(GATE_DIR)/xstart; mkdir -p $(GATE_DIR)/xstart
 	@echo "gate x-start $(GATE_UNIT) on $(GATE_DIR)/cone/netlist.v, cut from $(GATE_NETLIST)"
+	@grep -E '^ +[0-9]+ cells$$' $(GATE_DIR)/cone/stat_full.txt $(GATE_DIR)/cone/stat_cone.txt
+	@perl dv/gate/netlist_cells.pl $(GATE_DIR)/cone/netlist.v $(GATE_ICARUS_MODELS)
 	$(call gate_rewrite,$(GATE_DIR)/xstart,$(GATE_DIR)/cone/netlist.v)
 	@# the SEQ library's edge paths under ifnone give a "sorry", which leaves them untimed
-	@/usr/bin/time -o $(GATE_DIR)/xstart/build.time -f '%e s wall, %M KB peak' \
+	@ulimit -v $(GATE_XSTART_MEMORY); /usr/bin/time -o $(GATE_DIR)/xstart/build.time -f '%e s wall, %M KB peak' \
 	  iverilog -g2012 -o $(GATE_DIR)/xstart/tb.vvp -s tb_gate_xstart -I $(GATE_DIR)/rules \
 	  dv/gate/tb_gate_xstart.v $(GATE_ICARUS_MODELS) $(GATE_DIR)/xstart/netlist_assigns.v \
 	  > $(GATE_DIR)/xstart/build.log 2>&1 || { cat $(GATE_DIR)/xstart/build.log; exit 1; }
