@@ -89,7 +89,7 @@ endef
 # the whole one on every checked bit. select with %ci* was not used, because it follows whole
 # wires (m_axi_o would bring in the write data) and walks the design once per level.
 # GATE_CONE_MEMORY (KB) bounds the address space of each Yosys. The cut is kept until the netlist
-# or its scripts change, because it takes about 20 minutes on the hfh netlist.
+# or its scripts change, because it takes about 15 minutes on the hfh netlist.
 gate-cone: $(GATE_DIR)/cone/netlist.v
 
 $(GATE_DIR)/cone/netlist.v: $(GATE_NETLIST) syn/gate_cone.tcl dv/gate/xstart_ports.pl \
@@ -105,7 +105,8 @@ $(GATE_DIR)/cone/netlist.v: $(GATE_NETLIST) syn/gate_cone.tcl dv/gate/xstart_por
 	@for part in $(GATE_DIR)/cone/modules/*.v; do \
 	  ( ulimit -v $(GATE_CONE_MEMORY); \
 	    /usr/bin/time -a -o $(GATE_DIR)/cone/convert.time -f '%e %M' \
-	    yosys -q -l $${part%.v}.log -p "read_verilog $$part; attrmap -remove src; write_rtlil $${part%.v}.il" \
+	    yosys -q -l $${part%.v}.log \
+	    -p "read_verilog $$part; attrmap -remove src; write_rtlil $${part%.v}.il" \
 	    > /dev/null 2>&1 ) || { tail -n 20 $${part%.v}.log; \
 	    echo "gate cone $(GATE_UNIT): the conversion of $$part failed" >&2; exit 1; }; \
 	  rm $$part; done
@@ -134,10 +135,13 @@ gate-xstart: gate-inputs gate-cone
 	@perl dv/gate/netlist_cells.pl $(GATE_DIR)/cone/netlist.v $(GATE_ICARUS_MODELS)
 	$(call gate_rewrite,$(GATE_DIR)/xstart,$(GATE_DIR)/cone/netlist.v)
 	@# the SEQ library's edge paths under ifnone give a "sorry", which leaves them untimed
-	@ulimit -v $(GATE_XSTART_MEMORY); /usr/bin/time -o $(GATE_DIR)/xstart/build.time -f '%e s wall, %M KB peak' \
+	@ulimit -v $(GATE_XSTART_MEMORY); \
+	/usr/bin/time -o $(GATE_DIR)/xstart/build.time -f '%e s wall, %M KB peak' \
 	  iverilog -g2012 -o $(GATE_DIR)/xstart/tb.vvp -s tb_gate_xstart -I $(GATE_DIR)/rules \
 	  dv/gate/tb_gate_xstart.v $(GATE_ICARUS_MODELS) $(GATE_DIR)/xstart/netlist_assigns.v \
-	  > $(GATE_DIR)/xstart/build.log 2>&1 || { cat $(GATE_DIR)/xstart/build.log; exit 1; }
+	  > $(GATE_DIR)/xstart/build.log 2>&1 || { grep -v sorry $(GATE_DIR)/xstart/build.log; \
+	  echo "gate x-start $(GATE_UNIT): the Icarus compile FAILED after $$(cat $(GATE_DIR)/xstart/build.time)" >&2; \
+	  exit 1; }
 	@echo "gate x-start: built in $$(cat $(GATE_DIR)/xstart/build.time)"
 	@status=0; \
 	/usr/bin/time -o $(GATE_DIR)/xstart/run.time -f '%e s wall, %M KB peak' \
