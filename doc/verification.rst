@@ -734,6 +734,18 @@ to another unit, only the x-start check runs. Every input other than clk_i and r
 reset and 0 after it, and every 1-bit output and every output named for a valid, ready or irq is
 checked.
 
+The x-start check runs on the netlist cut to the fan-in of the checked output bits (make
+gate-cone). dv/gate/xstart_ports.pl writes a wrapper that drives only those bits from the
+netlist and leaves the other output bits undriven. syn/gate_cone.tcl flattens the wrapper in Yosys
+and removes with opt_clean every cell that has no path to a checked bit. A path may pass through
+any number of flops and macros, so every cell that can change a checked bit is kept and the cut
+netlist is exactly equivalent to the whole one on the checked bits. Each netlist module is first
+converted to RTLIL by a Yosys of its own, because read_verilog holds the syntax tree of every
+module it has read, and the modules are then inlined into the wrapper one at a time, because a
+single flatten holds the design twice. Each Yosys is limited to 7 GB of address space
+(GATE_CONE_MEMORY) and the Icarus compile to 6 GB (GATE_XSTART_MEMORY). The cut is reused until
+the netlist or the scripts that make it change.
+
 Results
 ~~~~~~~
 
@@ -741,10 +753,19 @@ The pnr-size netlist of hfh from make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh
 1,795,070 cells, of which 853 are macros, 46,458 are reset flops and 189,746 are flops without
 reset. Neither check of make gate ran to its end on it, so both count as failed and are listed in
 dv/known_failing.txt. The Verilator build of top_smoke was stopped after 75 s in Verilator itself,
-at 8.5 GB, above the 6 GB allowed to it. The Icarus compile of the x-start check was killed by the
-kernel at 7.2 GB when the machine, shared with other jobs, ran out of memory, and a second run
-alone was killed the same way at 8.9 GB while still compiling. The hfh_ring netlist compiled in 1.2 GB, so the whole
-netlist needs about 14 GB.
+at 8.5 GB, above the 6 GB allowed to it. The Icarus compile of the whole netlist for the x-start
+check was killed by the kernel at 7.2 GB when the machine, shared with other jobs, ran out of
+memory, and a second run alone was killed the same way at 8.9 GB while still compiling.
+
+The cut for the x-start check keeps 1,259,890 of the 1,795,070 cells, of which 335 are macros,
+38,109 are reset flops and 114,115 are flops without reset. Its 150 modules were converted to RTLIL
+in 465 s, with at most 0.48 GB each, and the flatten and opt_clean took 7 min 3 s and 4.1 GB. The
+Icarus compile of the cut ran out of the 6 GB allowed to it after 65 s, so the x-start check has
+still not run on the hfh netlist. A compile by hand of the same cut with every internal name
+shortened also ran out of 6 GB, after 72 s. The hfh_ring netlist of 147,158 cells compiled in
+1.2 GB, so the cut needs about 10 GB. The hfh_sched netlist passes the check with the cut, which
+keeps 18,374 of its 18,482 cells. The hfh_ring netlist passed before the cut was added and has not
+been run with it.
 
 ==========================================================  ==============================  ======
 Run                                                         Make target                     Result
