@@ -76,8 +76,10 @@ define gate_rewrite
 	@iverilog -g2012 -o $(1)/cells.vvp -s tb_gate_cells $(1)/tb_gate_cells.v \
 	  $(GATE_COMBINATIONAL) > $(1)/cells.log 2>&1 || { cat $(1)/cells.log; exit 1; }
 	@vvp -n $(1)/cells.vvp < /dev/null > $(1)/cells.log 2>&1 || { cat $(1)/cells.log; exit 1; }
-	@grep -v '\$$finish called' $(1)/cells.log | tail -n 2 | tee /dev/stderr | \
-	  tail -n 1 | grep -qx 'TEST PASSED'
+	@# tee to /dev/stderr would truncate a log file that make's output is redirected to
+	@grep -v '\$$finish called' $(1)/cells.log | tail -n 2 > $(1)/cells.tail
+	@cat $(1)/cells.tail
+	@tail -n 1 $(1)/cells.tail | grep -qx 'TEST PASSED'
 	@perl dv/gate/cells_to_assigns.pl --netlist $(2) --models $(GATE_COMBINATIONAL) \
 	  --out $(1)/netlist_assigns.v
 endef
