@@ -761,9 +761,10 @@ The cut for the x-start check keeps 1,259,890 of the 1,795,070 cells, of which 3
 38,109 are reset flops and 114,115 are flops without reset. Its 150 modules were converted to RTLIL
 in 465 s, with at most 0.48 GB each, and the flatten and opt_clean took 7 min 3 s and 4.1 GB. The
 Icarus compile of the cut ran out of the 6 GB allowed to it after 65 s, so the x-start check has
-still not run on the hfh netlist. A compile by hand of the same cut with every internal name
-shortened also ran out of 6 GB, after 72 s. The hfh_ring netlist of 147,158 cells compiled in
-1.2 GB, so the cut needs about 10 GB. The hfh_sched netlist passes the check with the cut, which
+still not run on the hfh netlist. Two compiles by hand of the same cut also ran out of 6 GB, one
+with every internal name shortened (after 72 s) and one with the flops of
+dv/gate/asap7_seq_verilator.v in place of the library's (after 75 s). The hfh_ring netlist of
+147,158 cells compiled in 1.2 GB, so the cut needs about 10 GB. The hfh_sched netlist passes the check with the cut, which
 keeps 18,374 of its 18,482 cells. The hfh_ring netlist passed before the cut was added and has not
 been run with it.
 
