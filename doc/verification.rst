@@ -172,7 +172,7 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the recov_ tests a
    * - seq_drain_lost_part
      - packet sequencing, a lost head gap over a packet E that is partly delivered while part of E waits on the drain list, with the GAP record and the later messages of packet E as duplicates written from the rule of the architecture specification (Classification)
    * - seq_recovered_packet
-     - packet sequencing, a line R packet of several messages inside a gap away from E, held in the provisional run of the recovery input and committed whole at its close, with records written from the rule of the architecture specification (Classification and Packet close)
+     - packet sequencing, a line R packet of several messages inside a gap away from E, held in the provisional run of the recovery input and committed whole at its close, with records written from the rule of the architecture specification (Classification and Packet close), and a recovered packet that line B fills while its line R copy is still provisional, checked against the sequencing model (DUP_R 3). Not covered yet: an aborted recovery run, a quota refusal inside one, E reaching the packet of an open recovery run, and a line R message that discards the run it does not follow
    * - seq_session
      - session change with a lagging line in AB mode (design review F2, D6 and the seq_session_lagging_line counterexample), the hold ended by the other line, the session timer and line down, a gap opened while the other line is down, stale ids during the hold, a gap in the new session filled after the change, a change with a request outstanding (RECOV_PENDING, then the GAP item and RECOV_CANCEL), a change while a long run drains, A_ONLY, and a frame with a corrupted session id aborted before it can start or change a session (seq_corrupted_session_frame). The straddle case is run at the top level by seq_start_across_session_change and top_session_straddle
    * - gap_runs
@@ -180,7 +180,7 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the recov_ tests a
    * - buf
      - hfh_buf against a model written from the quota rule of the architecture specification (grants from registered values, the previous cycle's charges and the lower lane's request, events applied a cycle later, the bank supply check with its idle case, the settle scan one channel per cycle, busy or not), comparing every grant, the committed count and the use of every channel in every cycle: the pool filled to the total and the last cell asked by both lanes, a reset with 16,362 cells held and the whole pool handed out again, a raise clipped at the total less the committed count and granted within it, a lowered reservation released by the scan, a reserve and cap lowered on a channel that asks for a cell in every cycle and reached within CFG.num_channels + 1 cycles of the commit with the holds above the new cap refused, both lanes writing and reading every cycle, lane 1 reading only beside a read of lane 0, from lane 0's bank when it can, and six rounds of random holds, commits, joins, reads and frees near the total, with every link and cell checked against what was written and no cell handed out while it is held. The scan's starting channel is not specified, so the test finds it from the first lowering after each reset
    * - gap
-     - hfh_gap over hfh_buf at its ports against a model of the placement rules: a GAP_COMMIT with PLACE_DRAIN, a PLACE_DRAIN hold and a GAP_DRAIN each opening an empty drain list with their position and epoch (epochs 0, 1, 77 and 255), drained fields, data and DRAINED positions, then channel flushes (GAP_DISCARD with all) while the drain lists, runs and provisional runs of three other channels of the lane are long and their holds, PLACE_FREE commits and drains follow the flush at once, checking that nothing of the flushed channel drains beyond the four flits of the output queue and that every channel's use in hfh_buf returns to what the model holds, then snapshot cuts (GAP_DRAIN with skip) of one item up to all but the last, on four channels of each lane at once behind a slow output, and in packet sequencing by whole packets with a run that starts inside a packet, checking that exactly the items from the cut drain with their positions and packet flags, that the skipped cells are freed and that the DRAINED report names the run's last position
+     - hfh_gap over hfh_buf at its ports against a model of the placement rules: a GAP_COMMIT with PLACE_DRAIN, a PLACE_DRAIN hold and a GAP_DRAIN each opening an empty drain list with their position and epoch (epochs 0, 1, 77 and 255), drained fields, data and DRAINED positions, then channel flushes (GAP_DISCARD with all) while the drain lists, runs and provisional runs of three other channels of the lane are long and their holds, PLACE_FREE commits and drains follow the flush at once, checking that nothing of the flushed channel drains beyond the four flits of the output queue and that every channel's use in hfh_buf returns to what the model holds, then snapshot cuts (GAP_DRAIN with skip) of one item up to all but the last, on four channels of each lane at once behind a slow output, and in packet sequencing by whole packets with a run that starts inside a packet, checking that exactly the items from the cut drain with their positions and packet flags, that the skipped cells are freed and that the DRAINED report names the run's last position, index and packet end. The flush and commit cases also hold and commit runs of the recovery input beside the two port runs
    * - recov_contexts
      - pending slots with no free context, the lowest free context, credit reservation, header, session and credit checks, query after LAST and after timeout, each row of the retry table, RECOV_LOST against a changed gap, snapshot wait and continue, separate lane buffers
    * - fanout
