@@ -4,8 +4,9 @@ Hibbing-FH implementation
 Hibbing-FH is implemented with the stock OpenROAD flow on the ASAP7 PDK at one 320 MHz core clock
 (clk_i, 3,125 ps). One flow configuration (syn/config.mk) and one constraint file
 (syn/constraints.sdc) serve every build. make synth synthesizes and times the full configuration
-(HFH_CFG_FULL). make pnr, which will lay out the reduced configuration of 16 channels, 4 rings and
-1,024 cells from the same files, needs the top module hfh and does not exist yet.
+(HFH_CFG_FULL). make pnr lays out the reduced configuration of 16 channels, 4 rings and 1,024
+cells (rtl/hfh_pnr.f, HFH_PNR) from the same files, unit by unit, because the block at that size
+has 1,794,217 cells before placement.
 
 Flow
 ----
@@ -15,25 +16,23 @@ slang front end, and adds the define HFH_MACROS, which makes the RAM wrappers ti
 with macros. The top module is DESIGN_NAME, and HFH_FILELIST selects another file list. The
 settings that differ from the platform's defaults are listed below.
 
-=========================  =========================================================
-Setting                    Value
-=========================  =========================================================
-SYNTH_HDL_FRONTEND         slang
-SYNTH_ARGS                 -noabc
-ADDER_MAP_FILE             empty
-CORNER                     WC
-CORNERS                    WC BC
-WC_LIB_FILES, BC_LIB_FILES the platform's NLDM libraries of the corner and the macros
-ADDITIONAL_LEFS, _LIBS     the eight macros that the wrappers can use
-GDS_ALLOW_EMPTY            fake.*, because the macros have no layout
-MACRO_PLACE_HALO           2 2
-=========================  =========================================================
+===========================  =========================================================
+Setting                      Value
+===========================  =========================================================
+SYNTH_HDL_FRONTEND           slang
+SYNTH_ARGS                   -noabc
+ADDER_MAP_FILE               empty
+CORNER                       WC
+CORNERS                      WC BC
+WC_LIB_FILES, BC_LIB_FILES   the platform's NLDM libraries of the corner and the macros
+ADDITIONAL_LEFS, _LIBS       the eight macros that the wrappers can use
+GDS_ALLOW_EMPTY              fake.*, because the macros have no layout
+MACRO_PLACE_HALO             2 2
+===========================  =========================================================
 
-Until the top module exists, make synth synthesizes every top module that slang finds in the file
-list, except the wrappers, so today it runs hfh_rx_parse, hfh_frame, hfh_fanout, hfh_sched and
-hfh_ring one after the other. Once hfh exists it is the only top, and make synth times the whole
-block. A unit is synthesized once even where the top instantiates it several times (hfh_rx_parse
-four times, hfh_frame five times).
+make synth synthesizes every top module that slang finds in the file list, except the wrappers,
+which is hfh alone, so it times the whole block. make synth-unit takes one module, which is how
+each unit is timed on its own.
 
 Timing is analyzed by OpenROAD's static timing analysis on the synthesized netlist (syn/report.tcl),
 for setup at the WC corner (0.63 V, 100 C). Nothing is placed yet, so clocks are ideal and wires
@@ -62,10 +61,9 @@ macros.txt     the macro and the tiling of every wrapper instance
 flow.log       the flow's output, with its own logs, reports and results under the same folder
 =============  ====================================================================================
 
-Logic depth counts the cells on a path after the launching register. ports.txt is what a path
-across two units is checked with while the top does not exist: the logic in front of the driving
-unit's output plus the logic behind the receiving unit's input plus the setup time must fit in
-3,125 ps.
+Logic depth counts the cells on a path after the launching register. ports.txt shows how a path
+across two units is shared: the logic in front of the driving unit's output plus the logic behind
+the receiving unit's input plus the setup time must fit in 3,125 ps.
 
 Memory macros
 -------------
@@ -115,24 +113,24 @@ word. It also checks that an 8 x 300 array stays in flops.
 
 The full configuration maps its arrays as follows (make synth, macros.txt of each unit).
 
-============  =============================================  ===========  ==================  =======  ======
-Unit          Array                                          Size         Macro               Tiles    Macros
-============  =============================================  ===========  ==================  =======  ======
-hfh_rx_parse  group table (u_group.u_table)                  64 x 220     fakeregfile_64x64   1 x 4    4
-hfh_frame     beat FIFO, two banks (u_beat_fifo)             64 x 513     fakeregfile_64x64   1 x 9    18
-hfh_frame     descriptor FIFO (u_desc_fifo)                  64 x 288     fakeregfile_64x64   1 x 5    5
-hfh_fanout    queue flits, 32 queues (u_data_ram)            128 x 512    fakeregfile_128x64  1 x 8    256
-hfh_fanout    queue entries, 32 queues (u_entry_ram)         128 x 315    fakeregfile_128x64  1 x 5    160
-hfh_fanout    queue items, 32 queues (u_info_ram)            128 x 28     fakeregfile_128x64  1 x 1    32
-hfh_fanout    contiguity state, two lanes (u_contiguity_ram) 64 x 1,312   fakeregfile_64x64   1 x 21   42
-hfh_ring      staging blocks, 16 banks (u_stage)             136 x 64     fakeregfile_128x64  2 x 1    32
-hfh_ring      write tracker (u_track.u_entries)              256 x 33     fakeregfile_128x64  2 x 1    2
-============  =============================================  ===========  ==================  =======  ======
+============  ===============================================  ===========  ==================  =======  ======
+Unit          Array                                            Size         Macro               Tiles    Macros
+============  ===============================================  ===========  ==================  =======  ======
+hfh_rx_parse  group table (u_group.u_table)                    64 x 220     fakeregfile_64x64   1 x 4    4
+hfh_frame     beat FIFO, two banks (u_beat_fifo)               64 x 513     fakeregfile_64x64   1 x 9    18
+hfh_frame     descriptor FIFO (u_desc_fifo)                    64 x 288     fakeregfile_64x64   1 x 5    5
+hfh_fanout    queue flits, 32 queues (u_data_ram)              128 x 512    fakeregfile_128x64  1 x 8    256
+hfh_fanout    queue entries, 32 queues (u_entry_ram)           128 x 315    fakeregfile_128x64  1 x 5    160
+hfh_fanout    queue items, 32 queues (u_info_ram)              128 x 28     fakeregfile_128x64  1 x 1    32
+hfh_fanout    contiguity state, two lanes (u_contiguity_ram)   64 x 1,312   fakeregfile_64x64   1 x 21   42
+hfh_ring      staging blocks, 16 banks (u_stage)               136 x 64     fakeregfile_128x64  2 x 1    32
+hfh_ring      write tracker (u_track.u_entries)                256 x 33     fakeregfile_128x64  2 x 1    2
+============  ===============================================  ===========  ==================  =======  ======
 
 Constraints
 -----------
 
-The same constraints apply to a unit top and, later, to hfh. Every unit input comes from another
+The same constraints apply to a unit top and to hfh. Every unit input comes from another
 unit, so the period of a path that crosses a unit port is split evenly between the two sides. A
 unit that meets its constraints then meets the period at the top for every path across its ports,
 as long as the unit on the other side meets its own. A path that passes straight from an input to
@@ -157,23 +155,38 @@ delay no path from rst_ni is timed, which also leaves untimed the few places whe
 data logic (the write enables of the hfh_ring staging RAMs and s_tready_o of hfh_rx_parse). There
 is no other timing exception.
 
+Layout
+------
+
+make pnr-unit UNIT=<module> runs the flow to the routed design at the pnr size with HFH_LAYOUT set,
+which sizes the core at CORE_UTILIZATION 30 with CORE_ASPECT_RATIO 1 and PLACE_DENSITY 0.50 and
+times rst_ni as a data input once the flow has buffered it (HFH_RESET_TIMED in the constraints).
+syn/pnr_report.tcl reads the routed design and writes layout.txt (cells, macros, area, unrouted
+nets, worst setup and hold slack at WC and BC) and layout_paths.txt, and syn/pnr_summary.pl adds
+the router's DRC count and fails on a missing report, a missing field or a line it cannot parse.
+make pnr runs every unit of PNR_UNITS and tabulates the rows in build/pnr/summary.txt.
+
 Results
 -------
 
-Each row was measured by make synth-unit UNIT=<unit> (and by make synth, which runs the same target
-for every unit) on the full configuration. Area is the cell and macro area, without placement
-utilization. Slack is the worst setup slack at the WC corner, and a negative value is a failure.
+Each row names the target that measured it. Area is the cell and macro area, and slack is the worst
+slack of the corner, where a negative value is a failure.
 
-RESULTS_TABLE
+=============  ==============================  =========  =========  ===========  ============================
+Unit           Run                             Cells      Area um2   WC setup ps  Other
+=============  ==============================  =========  =========  ===========  ============================
+hfh (pnr)      make synth-unit UNIT=hfh        1,794,217  426,062    -150,152     unbuffered reset and input
+               SYNTH_FILELIST=rtl/hfh_pnr.f                                       nets before placement, 82 min
+hfh_regs       make synth-unit (full)          188,775               +650
+hfh_ring       make synth-unit (pnr)                                 +208
+hfh_sched      make pnr-unit                   20,750     2,327      +177         WC hold +68, BC setup +958,
+                                                                                  BC hold +31, 0 DRC
+hfh_rx_parse   make pnr-unit                   23,600     3,928      -59          WC hold +56, BC setup -27,
+                                                                                  BC hold +15, 0 DRC
+=============  ==============================  =========  =========  ===========  ============================
 
-PATH_CLASS_TABLE
-
-Failing paths
--------------
-
-FAILING_PATHS
-
-What was run
-------------
-
-RUN_STATUS
+The one failing path of hfh_rx_parse after layout runs from rst_ni to s_tready_o through two
+buffers, because s_tready_o is rst_ni itself, and the even port split leaves 5 ps for it. Every
+register path of the unit meets the period with at least 793 ps at WC. The whole block at full size
+has not finished synthesis (furthest stage the fine synthesis, 156 minutes at 6.7 GB). The timing
+of the other units before placement is given in the README with the tree each figure was taken on.
