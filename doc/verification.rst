@@ -121,7 +121,7 @@ the nearest port of the unit's port table, as listed here.
 =========================  ============================================================  ===============================================================
 Event                      Port observed                                                 Nearest port taken because
 =========================  ============================================================  ===============================================================
-last byte on the MAC       the record checker (accept of the beat holding the last byte)
+last byte on the MAC       the record checker (accept of the beat with the last byte)
 hfh_rx_parse output        stamp of the descriptor on hfh_frame desc_o, as cycles back   the stamp is cycle_i when the beat with the last byte reached
                            from cycle_i                                                  in_i, and the monitor checks that in_valid_i was high then
 hfh_frame descriptor push  first cycle of the descriptor on desc_o with desc_valid_o     the push into the descriptor FIFO has no port, so the FIFO head
@@ -153,7 +153,7 @@ Unit tests
 Unit tests sit in dv/unit/ and drive one unit, or a unit with the memories it owns, from the model's
 view of its boundary. hfh_seq, hfh_gap, hfh_buf and hfh_recov are the hardest units and get the most
 directed cases. gap_runs and recov_contexts are planned and not written. Until they are, hfh_gap is
-tested by gap and gap_smoke, and hfh_recov by recov_smoke and the recov_ tests at the top level.
+tested by gap and gap_smoke, and hfh_recov by recov_smoke and the top-level tests named recov_*.
 
 .. list-table::
    :header-rows: 1
@@ -814,7 +814,7 @@ netlist is exactly equivalent to the whole one on the checked bits. Each netlist
 converted to RTLIL by a Yosys of its own, because read_verilog holds the syntax tree of every
 module it has read, and the modules are then inlined into the wrapper one at a time, because a
 single flatten holds the design twice. Each Yosys is limited to 7 GB of address space
-(GATE_CONE_MEMORY) and the Icarus compile to 6 GB (GATE_XSTART_MEMORY). The cut is reused until
+(GATE_CONE_MEMORY) and the Icarus compile to 12 GB (GATE_XSTART_MEMORY). The cut is reused until
 the netlist or the scripts that make it change.
 
 Results
@@ -822,8 +822,8 @@ Results
 
 The pnr-size netlist of hfh from make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f holds
 1,795,070 cells, of which 853 are macros, 46,458 are reset flops and 189,746 are flops without
-reset. Neither check of make gate ran to its end on it, so both count as failed and are listed in
-dv/known_failing.txt. The Verilator build of top_smoke was stopped after 75 s in Verilator itself,
+reset. The x-start check passes on it, run on the cut below. top_smoke did not run on it, so it
+counts as failed and is listed in dv/known_failing.txt as gate-smoke. The Verilator build of top_smoke was stopped after 75 s in Verilator itself,
 at 8.5 GB, above the 6 GB allowed to it. The Icarus compile of the whole netlist for the x-start
 check was killed by the kernel at 7.2 GB when the machine, shared with other jobs, ran out of
 memory, and a second run alone was killed the same way at 8.9 GB while still compiling.
@@ -835,7 +835,10 @@ Icarus compile of the cut ran out of the 6 GB allowed to it after 65 s, so the x
 still not run on the hfh netlist. Two compiles by hand of the same cut also ran out of 6 GB, one
 with every internal name shortened (after 72 s) and one with the flops of
 dv/gate/asap7_seq_verilator.v in place of the library's (after 75 s). The hfh_ring netlist of
-147,158 cells compiled in 1.2 GB, so the cut needs about 10 GB. The hfh_sched netlist passes the check with the cut, which
+147,158 cells compiled in 1.2 GB, so the cut needs about 10 GB. Run alone with a 16 GB bound,
+the Icarus compile of the cut took 299 s and 9.0 GB, and the check ran in 135 s at 2.9 GB: every
+checked output was 0 or 1 in the last cycle of reset and in the 64 cycles from the fourth after the
+release. The hfh_sched netlist passes the check with the cut, which
 keeps 18,374 of its 18,482 cells. The hfh_ring netlist passed before the cut was added and has not
 been run with it.
 
@@ -846,6 +849,6 @@ x-start, hfh_sched netlist at the pnr size (18,482 cells)   gate GATE_UNIT=hfh_s
 x-start, hfh_ring netlist at the pnr size (147,158 cells)   gate GATE_UNIT=hfh_ring         PASS
 top_smoke from rtl/ at the pnr size, ring 3, 23,017 cycles  gate-smoke-rtl                  PASS
 top_smoke from rtl/ at full size, ring 5, 23,017 cycles     gate-smoke-rtl (hfh_full.f)     PASS
-x-start, hfh netlist at the pnr size                        gate                            FAIL
+x-start, hfh netlist at the pnr size, cut to 1,259,890      gate                            PASS
 top_smoke, hfh netlist at the pnr size                      gate                            FAIL
 ==========================================================  ==============================  ======

@@ -36,7 +36,7 @@ The top level hfh is built with every unit and runs end to end: a message travel
 | hfh_ram_1r1w, hfh_ram_sp, hfh_reset_sync | ram_1r1w, ram_sp, reset_sync | pass |
 | hfh_rx_parse | rx_parse, rx_parse_smoke | pass |
 | hfh_frame | frame, frame_smoke | pass |
-| hfh_seq | seq_judge, seq_order, seq_packet_rules, seq_session, seq_smoke, seq_drain_lost_part, seq_recovered_packet | seq_order, seq_drain_lost_part and seq_recovered_packet are listed as known failing, the others pass |
+| hfh_seq | seq_judge, seq_order, seq_packet_rules, seq_session, seq_smoke, seq_drain_lost_part, seq_recovered_packet | pass |
 | hfh_gap, hfh_buf | gap, gap_smoke, buf_smoke, buf | pass |
 | hfh_recov | recov_smoke | pass |
 | hfh_regs | regs_smoke | pass |
@@ -46,8 +46,8 @@ The top level hfh is built with every unit and runs end to end: a message travel
 | hfh_delivery | delivery_cut_packet, delivery_publish_urgent, delivery_space_credit, delivery_threshold_floor, delivery_fairness, delivery_perf | delivery_perf is listed as known failing, the others pass |
 | hfh (whole block), traffic and delivery | top_smoke, top_multi, top_ab_split, top_heartbeat_gap, top_packet_seq, top_ring_end, top_random, top_reset, top_back_to_back, top_long_short, top_overload, top_urgent_overload, top_latency, top_fairness, top_config_change | top_latency is listed as known failing, the others pass |
 | hfh, sequencing and sessions | top_session, top_session_hold, top_session_straddle, seq_corrupted_session_frame, seq_session_lagging_line, seq_start_across_session_change, seq_forward_write_back, seq_drain_stranded_append | pass |
-| hfh, reorder buffer and gaps | gap_ab_loss, gap_exhaust, gap_review, gap_drain_report_after_output, top_drain_append, top_drain_pause, top_packet_mode, top_quota_change, top_quota_lower, top_reset_cells | top_quota_lower is listed as known failing, the others pass |
-| hfh, recovery | top_recovery, recov_retry, recov_snapshot, recov_lanes, recov_session, recov_server_faults, recov_grown_gap_rerequest, recov_late_response_after_reuse, recov_many_outstanding, recov_snapshot_cut_boundary, recov_snapshot_cut_inside, recov_close_reuse, recov_empty_last, recov_lost_bound, top_isolation | recov_lost_bound and top_isolation are listed as known failing, the others pass |
+| hfh, reorder buffer and gaps | gap_ab_loss, gap_exhaust, gap_review, gap_drain_report_after_output, top_drain_append, top_drain_pause, top_packet_mode, top_quota_change, top_quota_lower, top_reset_cells | pass |
+| hfh, recovery | top_recovery, recov_retry, recov_snapshot, recov_lanes, recov_session, recov_server_faults, recov_grown_gap_rerequest, recov_late_response_after_reuse, recov_many_outstanding, recov_snapshot_cut_boundary, recov_snapshot_cut_inside, recov_close_reuse, recov_empty_last, recov_lost_bound, top_isolation | top_isolation is listed as known failing, the others pass |
 
 The tests named after a unit or after the block alone (and the delivery_, recov_ and gap_ tests) are written from the specification against the ports, with expected values from the C reference model in dv/ref (ingress, sequencing, fanout and ring writer, and the end-to-end glue of hfh_ref_top.c) or, for the recovery tests, from the publisher history kept by the recovery server model (dv/tb/hfh_tb_recov_pkg.sv). The `_smoke` tests carry a model of their own inside the testbench and check the RTL against its designer's reading of the specification. dv/known_failing.txt gives the reason of each known failing test.
 
@@ -78,6 +78,8 @@ make lint test elab
 | synth-check | checks the macro tiling of the RAM wrappers against models of the macros |
 | pnr | lays out every unit of rtl/hfh_pnr.f on its own with the OpenROAD flow on ASAP7 from syn/config.mk and syn/constraints.sdc, at both corners, and tabulates routing, router DRC violations, setup and hold slack at WC and BC, cells and area from each unit's reports, failing on a miss or on a missing report or line (outside CI) |
 | pnr-unit | the same for one module, `UNIT=<module>` |
+| gate | runs top_smoke with Verilator on the hfh netlist of `make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f` (or `GATE_NETLIST`) with the ASAP7 cell models and the macro models of syn/models, and checks in Icarus that the netlist, started from x and cut to the fan-in of the checked outputs, leaves reset with every valid, ready and irq output and the AXI4-Lite responses at 0 or 1; fails on a missing netlist, model or result (outside CI); `GATE_UNIT=<module>` runs the x-start check alone on a unit |
+| gate-smoke-rtl | the same top_smoke build from rtl/ at the configuration of `GATE_FILELIST` |
 | clean | removes build/ |
 
 The shipped builds are rtl/hfh_full.f (the full configuration) and rtl/hfh_pnr.f (16 channels, 4 rings and 1,024 cells, selected by `HFH_PNR`). Both include the shared list rtl/hfh.f. A module that nothing instantiates is linted and elaborated as a top of its own, so every unit is checked before the top level exists.
@@ -92,37 +94,36 @@ A test that fails and cannot be fixed at once is listed in dv/known_failing.txt,
 
 ## Mutants
 
-dv/mutants/mutants.tsv holds one-line faults that are deliberately planted in a copy of the RTL, never in the design. Each unit has a share of three rows, drawn once with `dv/mutants/draw.sh UNIT COUNT SEED` when the unit's own tests first pass and it is added to dv/mutants/units_ready.txt (unit name and catching test per line). Later draws only add rows. `dv/mutants/run.sh` first checks that each catching test passes on the design, then copies rtl/ for each row into build/mutants/ID, applies the row and runs its catching test. A row is killed when the test fails, including by its cycle watchdog. A row that does not build, runs into the wall-clock time-out or no longer finds its line counts as a failure and not as a kill. A survivor needs a new test or an equivalence proof, and at most two rows may be waived, each with its reason in the status column.
+dv/mutants/mutants.tsv holds one-line faults that are deliberately planted in a copy of the RTL, never in the design. Each unit has a share of three rows, drawn once with `dv/mutants/draw.sh UNIT COUNT SEED` when the unit's own tests first pass and it is added to dv/mutants/units_ready.txt (unit name and catching test per line). Later draws only add rows. `dv/mutants/run.sh` first checks that each catching test passes on the design, then copies rtl/ for each row into build/mutants/ID, applies the row and runs its catching test. A row is killed when the test fails, including by its cycle watchdog. A row that does not build, runs into the wall-clock time-out or no longer finds its line counts as a failure and not as a kill. A survivor needs a new test or an equivalence proof, and at most two rows may be waived, each with its reason in the status column. A row whose status begins with `equivalent` has its proof script in dv/mutants/ under its id, and run.sh counts it only when that proof passes as well, so CI runs every proof with the table.
 
 ## Known issues
+
+This tree is not marked as release 1.0. make model has not been run on the sequencing changes of this tree, make synth at full size has not finished, make pnr has laid out two of the ten units, top_smoke has not run on the netlist, and the link-write queue of hfh_buf can overflow under a rate that no rule of the specification excludes (formal-buf-links), which would corrupt a chain.
 
 Features not complete:
 
 - Committed channel settings and subscriptions are held in flops in hfh_regs (about 15 kbit at full size) and distributed as arrays, which breaks the rule that an array over 4,096 bits sits behind a RAM wrapper, taken as the sum of a unit's arrays. hfh_recov now keeps its context credit, deadline and retries behind hfh_ram_1r1w, and the fields left in flops take 3,136 bits.
-- `make pnr` lays out each unit at the pnr size on its own (see Build and test). It has not completed a unit, so its report script is untried on a finished layout, and the gate-level checks of the synthesized netlist do not exist.
-- make formal proves the hfh_buf cell pool (depth 7), hfh_ring's publish rule (depth 12, which reaches only the first publish after reset, so a ring wrap is out of reach) and hfh_fanout's positions, GAP ranges and whole packets (depth 9), each bounded. hfh_seq has no proof, because a formal top needs its whole neighbourhood and hfh_pkg fixes the sequence width at 64 bits; its delivery order checker runs in seq_order and fails there. The link-write queue proof of hfh_buf fails with a trace: two link writes into one bank in each of eight cycles running overflow the queue of eight, which drains one a cycle, and no rule of the specification bounds how often hfh_gap links into one bank.
-- Packet sequencing with recovery: a line R packet of several messages inside a gap away from E keeps only message 0, because the rule that holds it in a provisional run of the recovery input needs a third provisional run in hfh_gap (seq_recovered_packet). A lost head gap over a partly delivered packet E is reported, and the rest of E is lost with it, except while part of E waits on the drain list, because the DRAINED report of hfh_gap carries no index (seq_drain_lost_part). Both are stated in doc/architecture.rst (Classification) and not built.
+- `make pnr` lays out each unit at the pnr size on its own (see Build and test), because the block at the pnr size has 1,794,217 cells before placement. Only hfh_sched and hfh_rx_parse have been laid out (results below). The x-start check of `make gate` passes on the whole pnr-size netlist, run in Icarus on its cut to the fan-in of the checked outputs (1,259,890 of 1,795,070 cells, compiled in 299 s at 9.0 GB). top_smoke has not run on the netlist, because the Verilator build of the whole netlist passed 8.5 GB in its front end and was stopped, and it is listed as gate-smoke. top_smoke passes from rtl/ at both sizes (make gate-smoke-rtl).
+- make formal proves the hfh_buf cell pool (depth 7), hfh_ring's publish rule (depth 12, which reaches only the first publish after reset, so a ring wrap is out of reach) and hfh_fanout's positions, GAP ranges and whole packets (depth 9), each bounded. hfh_seq has no proof, because a formal top needs its whole neighbourhood and hfh_pkg fixes the sequence width at 64 bits; its delivery order checker runs in seq_order, bound into hfh_seq. The link-write queue proof of hfh_buf fails with a trace: two link writes into one bank in each of eight cycles running overflow the queue of eight, which drains one a cycle, and no rule of the specification bounds how often hfh_gap links into one bank.
 
 Failing tests, listed in dv/known_failing.txt (they run in `make test` and do not fail it):
 
 - delivery_perf, top_latency and top_isolation: the misses below.
-- recov_lost_bound: channel 0 still reports LOST 4 where the test expects 3. The test's own cause (the server model could not answer a head that was never published) is fixed, and the head is now lost after its second request, most likely because that request timed out before its answer came back (timeout of 3 ticks with 0 retries). Whether the test's timing or hfh_recov is at fault has not been traced.
-- top_quota_lower: the fill stops at 639 of the 1,024 cells the test waits for, with GAPS 4 and REFUSED 26,360, because the channel has used all four gaps, most likely through port frame drops while two back-to-back lines of 24-byte messages offer about 1.25 messages a cycle to one lane (not confirmed from the port drop counters). The bound on a lowered reserve or cap is checked by the buf unit test.
-- seq_order: the delivery order checker fails in the first random round of seq_judge (a message of a channel leaves below the last one of its epoch), while seq_judge, which compares every lane item with the sequencing model, passes on the same rounds. Whether the checker or hfh_seq is wrong has not been traced.
-- seq_recovered_packet and seq_drain_lost_part: the two packet sequencing rules with recovery above.
 - formal-buf-links: the link-write queue overflow above, listed the same way for make formal.
+- gate-smoke: top_smoke on the synthesized netlist, whose Verilator build ran out of the memory allowed to it (above).
 
 Targets not met and open design points:
 
 - Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings). The stage monitor of the test traces every record and puts the tail in hfh_ring's wait for a write slot: the stage from the hfh_sched choice to the AW handshake has p99.9 372 cycles at 16 rings and 317 at 4, while up to 250 of the 256 bursts are outstanding with a mean of 213 at the AW handshake. At 16 rings hfh_seq (p99.9 141) and hfh_sched (p99.9 116) also wait, which follows from the backlog behind the slots. hfh_rx_parse takes 5 to 7 cycles, hfh_frame 4, lane arbitration at most 2 and hfh_fanout 2. In scratch runs of delivery_perf alone, a limit of 512 bursts together with a 64-entry W queue brings the 16-ring delivery path to p99.9 19, while either change alone makes it worse. That needs the tracker and the W queue behind RAM wrappers and a wider WRITE_LIMIT.BURSTS field, which are not built. Traced in delivery_perf at 16 rings, slots are not what records wait for there: about 210 bursts are outstanding on average, the AW channel carries about 0.65 bursts and the W channel 0.87 beats per cycle, and of the cycles that ready rings wait, about 10,200 go to another ring taking the one AW of the cycle, 1,100 to writebacks, 970 to a full W queue and 300 to pacing. A ring's records arrive about 28 cycles apart, so they are seldom packed into one burst. Holding a ring's short burst while an earlier burst of the ring waits for the W channel brought the 16-ring path to p99.9 28 and max 31, with a 32-entry W queue as well to p99.9 28 and max 38, and made delivery_space_credit drop items from its nearly full 4 KiB ring, so it was taken back. After these two attempts the latency target is listed as missed.
 - Isolation: top_isolation grows the p99.9 latency of the unaffected channel and ring pairs from 374 to 386 cycles (12 against 8) with one channel holding a 20,000-message gap and one ring stopped, and its baseline is above 48 cycles. No other pair drops anything. The growth is in the same write slot wait (p99.9 356 without the faults, 365 with them), and every other stage is unchanged.
 - delivery_perf: the delivery path at 16 rings reaches p99.9 30 and max 38 cycles against the 19 of its budget rows (23 and 30 before the free-space publish rule changed, not traced).
-- Timing before placement at 320 MHz (make synth-unit): hfh_regs meets it at +650 ps at full size. hfh_gap missed by 972 ps on this tree before its drain hold was registered (from subscription_i to the drain pick, 62 levels), and hfh_fanout by 638 ps before its lane chose the contiguity channel from the sweep register (from a lane's decide_sop_q to the queue's counts), and neither was timed after the change. Two input-to-output paths of hfh_gap cannot meet the even port split of syn/constraints.sdc, which leaves about 5 ps to logic between an input and an output: gap_cmd_i to gap_cmd_ready_o (-288 ps, 5 levels) and cell_link_i to cell_read_cell_o (-144 ps, 4 levels). hfh_seq (-2,328 ps in its classify stage when last timed, with a plan in doc/architecture.rst to split it into two stages with forwarding for back-to-back events of one channel, not built) and hfh_buf at the pnr size (-1,638 ps on the same-cycle quota answer and -936 ps inside) were not timed again, and neither were hfh_recov (+345 ps before its credit and RAM changes), hfh_ring (+45 ps), hfh_sched (+1 ps), hfh_rx_parse and hfh_frame. The registered quota exchange between hfh_seq and hfh_buf is not built.
-- Whole-block synthesis: `make synth` at full size has not finished in four attempts. The furthest, on this tree's predecessor, reached the optimization loop of the fine synthesis (synth -run fine:, after the large modules were kept as their own netlist modules) in 156 minutes at 6.7 GB, and was stopped to free the machine for the CI run. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes.
+- Timing before placement at 320 MHz (make synth-unit): hfh_regs meets it at +650 ps at full size. hfh_gap missed by 972 ps on this tree before its drain hold was registered (from subscription_i to the drain pick, 62 levels), and hfh_fanout by 638 ps before its lane chose the contiguity channel from the sweep register (from a lane's decide_sop_q to the queue's counts), and neither was timed after the change. Two input-to-output paths of hfh_gap cannot meet the even port split of syn/constraints.sdc, which leaves about 5 ps to logic between an input and an output: gap_cmd_i to gap_cmd_ready_o (-288 ps, 5 levels) and cell_link_i to cell_read_cell_o (-144 ps, 4 levels). hfh_seq (-2,328 ps in its classify stage when last timed, with a plan in doc/architecture.rst to split it into two stages with forwarding for back-to-back events of one channel, not built) and hfh_buf at the pnr size (-1,638 ps on the same-cycle quota answer and -936 ps inside) were not timed again, and neither were hfh_recov (+345 ps before its credit and RAM changes), hfh_sched (+1 ps), hfh_rx_parse and hfh_frame. hfh_ring meets it at the pnr size (+208 ps), and hfh_sched meets it after layout (below). The registered quota exchange between hfh_seq and hfh_buf is not built.
+- Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50): hfh_sched is routed with no DRC violation and positive setup and hold slack at both corners. hfh_rx_parse is routed with no DRC violation and positive hold slack, and misses setup by 59 ps at WC and 27 ps at BC on rst_ni to s_tready_o, an input-to-output path of two buffers, because s_tready_o is gated by rst_ni directly and the even port split of syn/constraints.sdc leaves 5 ps between an input and an output. Driving s_tready_o from a flop cleared by the reset would remove the path, and is not built. The other eight units were not laid out in this second attempt (hfh_ring was still being laid out when this tree was closed), so make pnr as a whole is listed as missed.
+- Whole-block synthesis: `make synth` at full size has not finished in four attempts. The furthest, on this tree's predecessor, reached the optimization loop of the fine synthesis (synth -run fine:, after the large modules were kept as their own netlist modules) in 156 minutes at 6.7 GB, and was stopped to free the machine for the CI run. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes. At the pnr size the whole block synthesized in 82 minutes at 4.1 GB (make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f): 1,794,217 cells, 853 of them RAM macros, 426,062 um2. Its timing before placement fails by up to 150 ns, on paths from the reset synchronizer and from m_axi_i, whose nets drive tens of thousands of pins without the buffering that placement adds, so that figure says nothing of the logic depth. 96,737 endpoints fail.
 - Area: hfh_regs takes 188,775 cells before placement at full size (make synth-unit), down from 213,300: hfh_regs_channel 88,570, hfh_regs_stats 41,664, hfh_regs_global 29,936, hfh_regs_port 9,337 and 17,369 in the 17 RAM wrappers. About 60,000 of them hold the committed channel settings in flops at 4 cells a bit. doc/architecture.rst (hfh_regs) gives the plan field by field: the urgent kinds (32,768 cells) would move to a RAM copy in each hfh_fanout lane, and the arbitration mode, gap window and line timeout (8,704 cells) would travel with the commit to hfh_seq, which changes the ports of those units and is not built. The counter banks keep their view copies, because every statistics source can count in every cycle, so a read scheduled into idle cycles would have no bound.
 - Packet sequencing: the declared loss of the rest of a partly delivered packet E starts only once a gap covers E, so after a partial packet with no later traffic the wait has no bound until the next message or heartbeat. A run above H that does not start at message 0 is committed and drains without its first messages, which only a feed whose packets do not start at index 0 can reach. The sequencing model takes a synchronizing heartbeat as optional, because hfh_seq judges it again after a message of the other port may have moved E. The expected records of the snapshot cut and packet-close cases of seq_judge are written from the specification, because the model has no snapshots and holds a packet inside a gap message by message.
-- hfh_recov: a message longer than about 540 bytes, or a channel with packet sequencing, needs retries of at least 1, because only the full-chunk retry carries it. An empty LAST frame falls back to the request timeout when frame 4 cuts a packet before its first descriptor or a request has 31 packets in flight. Requests are picked by context index, so a large request waiting for 88 units can be passed by smaller ones. A close frees its context without comparing its range, which is safe because the snapshot cut no longer reports a slot closed twice (close_frees_its_slot_a covers the closes of hfh_seq_control, not those of hfh_seq_piece). The lost-range confirmation assumes that hfh_seq handles a lane's commands in order, and it takes a changed answer to its query as a dropped RECOV_LOST, so a gap that shrinks after its lost mark is asked for again, which wastes requests and puts a shorter range in the GAP record (found by reading).
-- hfh_gap: a flush waits one cycle longer since its stop is registered, a subscription change reaches the drain pause one cycle later since the drain hold of each channel is registered, and the skip count of a cut assumes that a run holds fewer positions than there are cells.
+- hfh_recov: a message longer than about 540 bytes, or a channel with packet sequencing, needs retries of at least 1, because only the full-chunk retry carries it. An empty LAST frame falls back to the request timeout when frame 4 cuts a packet before its first descriptor or a request has 31 packets in flight. Requests are picked by context index, so a large request waiting for 88 units can be passed by smaller ones. A close frees its context without comparing its range, which is safe because the snapshot cut no longer reports a slot closed twice (close_frees_its_slot_a covers the closes of hfh_seq_control, not those of hfh_seq_piece). The lost-range confirmation assumes that hfh_seq handles a lane's commands in order, and it cannot tell a dropped RECOV_LOST from a gap that shrank after its lost mark, because the RECOV_RANGE answer does not carry the gap's lost state, so such a gap is asked for again with its retries restored and its GAP record names a shorter range (found by reading). The fix needs hfh_seq to report the lost state in its range answer, which is not built.
+- hfh_gap: a flush waits one cycle longer since its stop is registered, a subscription change reaches the drain pause one cycle later since the drain hold of each channel is registered, and the skip count of a cut assumes that a run holds fewer positions than there are cells. The recovery input of hfh_seq waits about three cycles after each packet-sequenced line R packet of several messages, whose close is a follow-up event, and while a port's close of the same channel is pending (not measured at the top level). An aborted recovery run, a quota refusal inside one, E reaching the packet of an open recovery run and a line R message that discards the run it does not follow are built but not exercised by a test. A line R message on an unsynchronized channel counts DUP_R in hfh_seq and STALE in the sequencing model (found by reading).
 - The bank supply rule of hfh_buf refuses a hold, within its reservation too, when the free cells outside the fullest bank do not cover every granted and unwritten cell of both lanes, so near the total only one lane at a time is granted.
 - The lagging-line rule (doc/protocol.rst, rule 13) is model-checked, but its exception for a down partner line is outside the model and adopts whichever session arrives first.
 - A refused position above four open gaps waits for a later message or heartbeat to open its gap, so a feed that ends while four gaps are open leaves its last positions unnamed until the next heartbeat. A SNAP_BEGIN for a draining channel holds the lane's recovery input until the drain ends.
@@ -131,9 +132,9 @@ Targets not met and open design points:
 - hfh_frame delays a payload beat by 4 to 6 cycles depending on how the payload falls across beats, so first arrival between two copies completing within two cycles of each other is decided inside the block. hfh_frame busy_o, and so COMMIT.PENDING, can stay high across packets while messages under 16 bytes keep its input buffer backed up.
 - The largest record a ring takes is half its size less 32 bytes, and a packet whose flit bound exceeds it is dropped whole, so a 4 KiB ring drops packets of more than 31 flits.
 - The testbench: the stage monitor stamps the arbiter's pick at the port descriptor handshake, takes the hfh_seq verdict and the lane output as one event, infers the fanout queue write from the queue counts, and stamps the hfh_sched choice one cycle late at its registered pop. top_config_change never commits inside one of the channel's own packets. top_reset does not run a MAC reset alone or a recovery source reset alone, because the MAC model cannot cut a frame. recov_close_reuse cannot show that its sweep hit the window between two close reports, which the design no longer has.
-- CI time: `.ci/run` took 53 minutes against the half hour aimed at. The shared top-level build with coverage takes 31 minutes beside the unit builds and the mutant copies, one of which builds the whole block again for M24, whose catching test is recov_snapshot although seq_judge also kills it, and top_fairness, top_recovery, top_isolation and top_latency each simulate for several minutes after it.
+- CI time: `.ci/run` took 55 minutes (3,318 s) against the half hour aimed at, with a layout of one unit running beside it on four cores. The shared top-level build with coverage takes 42 minutes of it beside the unit builds and the mutant copies, which are all unit builds now that M24 is caught by seq_judge, and top_fairness (12 minutes), top_recovery and top_isolation each simulate for several minutes after it.
 - Coverage: see the coverage row below. The sequencing cover groups are bound to hfh_seq_judge, and their line R rows other than a delivery at E, the commit pieces at the bottom of a gap and splitting a gap, and the refusal for lack of a fifth slot are not hit. Several cover points repeat a branch condition of the RTL, so they drift when the RTL changes.
-- The protocol models were not run again after this tree's changes to the snapshot cut and the lost-range confirmation.
+- The protocol models were not run again after this tree's changes to the snapshot cut, the lost-range confirmation, the provisional run of the recovery input and the DRAINED report, so none of these is model-checked.
 
 ## Measured results
 
@@ -153,10 +154,11 @@ Every figure below is from seed 1 unless it says otherwise.
 | back-to-back frames at line rate on both lines of a pair | no drop | 240 frames of 1,478 bytes per line with no drop (top_back_to_back) | test |
 | end to end, one port, one channel, one ring | every record as the model predicts | 1,519 records compared byte for byte with two wraps (top_smoke) | test |
 | protocol models | every state explored, no error, within 300 s each | recovery 638,757 states in 134 s, pipeline 631,135 states in 275 s, on a loaded machine, in an earlier run on a tree before this one's sequencing and recovery changes (not run again) | model |
-| formal proofs | every proof passes, bounded ones with their depth | missed: hfh_buf cell pool at 8 cells, 2 banks and 2 channels bounded at depth 7, hfh_ring publish rule at 1 data ring and 8 write slots bounded at depth 12, hfh_fanout positions, GAP ranges and whole packets at 2 channels and 2 rings bounded at depth 9, each passed (10 s, 50 s and 30 s in the last CI run); the hfh_buf link-write queue proof fails with an overflow trace at step 11 of 12 (listed as formal-buf-links); hfh_seq has no proof | formal |
-| mutants killed | 30 of 30, at most two waived | 31 rows for 10 units (30 drawn, M32 placed by hand on the forwarding compare of hfh_regs_stats), all run by make mutants in CI: M23 and M25 are killed by seq_judge's snapshot cut and packet-close cases, M10, M15, M16 and M30 are equivalent (M16 by the Yosys SAT miter of dv/mutants/m16, M15 and M10 by Yosys equivalence runs, M10's on an earlier hfh_fanout_queue and argued for the current one, M30 argued from the widths of its constant), M06 and M19 are waived (M19 moved to the flop that replaced its line in hfh_regs_stats, still argued from the code), the rest killed; eqy was not run for M30, M06 or M19 | mutants |
-| line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.0% of lines and 97.0% of branches of rtl/ over every passing test, unit and top; 33 of 138 cover bins never hit, listed as a known shortfall | coverage |
-| timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_ring +45 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
-| whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues) | synth |
-| reduced-size layout, ASAP7 | routed, no DRC violation, no negative setup or hold slack | not finished: make pnr-unit of hfh_sched at the pnr size, run on two cores at low priority beside the CI run, passed placement, clock tree synthesis and global routing and was in its second detailed routing pass when last read, with 1,581 open violations at 70% of the first pass and 3,973 at 10% of the second, which points at routing congestion at CORE_UTILIZATION 40 and PLACE_DENSITY 0.55, so the report of syn/pnr_report.tcl has not run on a finished layout; no other unit was started | pnr |
-| CI run time | half an hour on eight cores | missed: 53 minutes (3,206 s) from lint to mutants on a fresh clone of this tree on this machine's 8 cores, of which make test with coverage took 2,534 s (the shared top-level build 1,859 s of it), make formal 61 s and make coverage 4 s; a layout of one unit ran beside it on two cores at low priority | .ci/run |
+| formal proofs | every proof passes, bounded ones with their depth | missed: hfh_buf cell pool at 8 cells, 2 banks and 2 channels bounded at depth 7, hfh_ring publish rule at 1 data ring and 8 write slots bounded at depth 12, hfh_fanout positions, GAP ranges and whole packets at 2 channels and 2 rings bounded at depth 9, each passed (11 s, 52 s and 29 s in the last CI run); the hfh_buf link-write queue proof fails with an overflow trace at step 11 of 12 (listed as formal-buf-links); hfh_seq has no proof, and its delivery order checker runs in simulation in seq_order, which passes | formal |
+| mutants killed | 30 of 30, at most two waived | 34 rows for 10 units, all run by make mutants in CI: 30 drawn, M32 placed by hand on the forwarding compare of hfh_regs_stats, and M33 to M35 placed by hand to bring back the hfh_sched rows M07 to M09 of the earlier grant-based hfh_sched, whose lines are gone, with the same faults on the lines of today's hfh_sched that do those jobs; 27 killed (M33 and M35 by sched, M24 now by seq_judge), 5 proved equivalent on the current RTL by Yosys equiv_make, equiv_simple and equiv_induct, each proof run by make mutants with its row (M10, M15, M19, M30, M34), and 2 waived with their reasons (M06 argued from the code, M16 proved by a Yosys SAT miter that masks the append fields of hfh_gap_place while append_valid_o is low, which no specification declares); 0 survivors without cover | mutants |
+| line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.0% of lines and 97.0% of branches of rtl/ over every passing test, unit and top; 32 of 138 cover bins never hit, listed as a known shortfall | coverage |
+| timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree's predecessor; hfh_ring +208 ps at the pnr size; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
+| whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues). At the pnr size the block synthesized in 82 minutes at 4.1 GB with 1,794,217 cells, and its timing before placement fails by up to 150 ns on unbuffered reset and input nets | synth, synth-unit |
+| reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed: hfh_sched met it with 20,750 cells, 2,327 um2, every net routed, 0 DRC violations, setup +177 ps and hold +68 ps at WC, setup +958 ps and hold +31 ps at BC. hfh_rx_parse missed: 23,600 cells and 4 macros, 3,928 um2, every net routed, 0 DRC violations, hold +56 ps at WC and +15 ps at BC, setup -59 ps at WC and -27 ps at BC on its one input-to-output path, rst_ni to s_tready_o through two buffers, which the even port split of syn/constraints.sdc leaves 5 ps for (its best register path has +793 ps at WC). The other eight units were not laid out | pnr-unit |
+| gate level, pnr-size netlist of the whole block | passes top_smoke, and leaves reset from x with every control output known | missed: the x-start check passes on the netlist cut to the fan-in of every valid, ready and irq output and the AXI4-Lite responses (1,259,890 of 1,795,070 cells kept by Yosys opt_clean), every checked bit 0 or 1 in the last cycle of reset and in the 64 cycles from the fourth after the release; top_smoke did not run on the netlist (Verilator stopped at 8.5 GB) | gate |
+| CI run time | half an hour on eight cores | missed: 55 minutes (3,318 s) from lint to mutants on a fresh clone of this tree with an empty HOME on this machine's 8 cores, of which make test with coverage took 3,249 s (the shared top-level build 2,495 s of it), make formal 63 s and make coverage 4 s; a layout of one unit ran beside it on four cores at low priority | .ci/run |
