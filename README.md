@@ -133,7 +133,7 @@ Targets not met and open design points:
 - The largest record a ring takes is half its size less 32 bytes, and a packet whose flit bound exceeds it is dropped whole, so a 4 KiB ring drops packets of more than 31 flits.
 - The testbench: the stage monitor stamps the arbiter's pick at the port descriptor handshake, takes the hfh_seq verdict and the lane output as one event, infers the fanout queue write from the queue counts, and stamps the hfh_sched choice one cycle late at its registered pop. top_config_change never commits inside one of the channel's own packets. top_reset does not run a MAC reset alone or a recovery source reset alone, because the MAC model cannot cut a frame. recov_close_reuse cannot show that its sweep hit the window between two close reports, which the design no longer has.
 - CI time: `.ci/run` took 55 minutes (3,318 s) against the half hour aimed at, with a layout of one unit running beside it on four cores. The shared top-level build with coverage takes 42 minutes of it beside the unit builds and the mutant copies, which are all unit builds now that M24 is caught by seq_judge, and top_fairness (12 minutes), top_recovery and top_isolation each simulate for several minutes after it.
-- Coverage: see the coverage row below. The sequencing cover groups are bound to hfh_seq_judge, and their line R rows other than a delivery at E, the commit pieces at the bottom of a gap and splitting a gap, and the refusal for lack of a fifth slot are not hit. Several cover points repeat a branch condition of the RTL, so they drift when the RTL changes.
+- Coverage: see the coverage row below. The sequencing cover groups are bound to hfh_seq_judge, and their line R rows above H, at E while draining and as a duplicate, the commit piece that splits a gap, and the refusal for lack of a fifth slot are not hit. Several cover points repeat a branch condition of the RTL, so they drift when the RTL changes.
 - The protocol models were not run again after this tree's changes to the snapshot cut, the lost-range confirmation, the provisional run of the recovery input and the DRAINED report, so none of these is model-checked.
 
 ## Measured results
