@@ -155,10 +155,6 @@ module hfh_gap #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [1:0] run_source(input logic port, input logic recovery);
-    return recovery ? 2'd2 : {1'b0, port};
-  endfunction
-
   // run RAM
   hfh_ram_1r1w #(
       .DEPTH(NumChannels),
@@ -234,8 +230,8 @@ module hfh_gap #(
     end else begin
       case (hold_q.place)
         PLACE_PROVISIONAL: begin
-          cell_write_o.link_valid   = prov_valid[run_source(hold_q.port, hold_q.recovery)];
-          cell_write_o.link_address = prov[run_source(hold_q.port, hold_q.recovery)].tail;
+          cell_write_o.link_valid   = prov_valid[provisional_source(hold_q.port, hold_q.recovery)];
+          cell_write_o.link_address = prov[provisional_source(hold_q.port, hold_q.recovery)].tail;
         end
         PLACE_DRAIN: begin
           cell_write_o.link_valid   = list_valid[place_channel][bank];
@@ -461,7 +457,7 @@ module hfh_gap #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .hold_valid_i      (apply_hold),
-      .hold_source_i     (run_source(place_hold.port, place_hold.recovery)),
+      .hold_source_i     (provisional_source(place_hold.port, place_hold.recovery)),
       .hold_provisional_i(place_hold.place == PLACE_PROVISIONAL),
       .hold_channel_i    (place_channel),
       .hold_head_i       (item_head),

@@ -61,7 +61,7 @@ module hfh_gap_place #(
 
   // port 0, port 1 or the recovery input
   logic [1:0] cmd_source;
-  assign cmd_source = cmd_i.recovery ? 2'd2 : {1'b0, cmd_i.port};
+  assign cmd_source = provisional_source(cmd_i.port, cmd_i.recovery);
 
   // a hold's last flit or a commit
   logic                          place_valid;

@@ -36,11 +36,6 @@ module hfh_gap_provisional #(
 
   import hfh_pkg::*;
 
-  // port 0, port 1 or the recovery input
-  function automatic logic [1:0] source_of(input logic port, input logic recovery);
-    return recovery ? 2'd2 : {1'b0, port};
-  endfunction
-
   logic                          prov_valid_q      [NumSources];
   hfh_chain_t                    prov_q            [NumSources];
   logic       [ChannelAddrW-1:0] prov_channel_q    [NumSources];
@@ -54,8 +49,8 @@ module hfh_gap_provisional #(
   logic       [             1:0] cmd_source;
 
   assign flush = cmd_valid_i && cmd_i.op == GAP_DISCARD && cmd_i.all;
-  assign accept_source = source_of(accept_cmd_i.port, accept_cmd_i.recovery);
-  assign cmd_source = source_of(cmd_i.port, cmd_i.recovery);
+  assign accept_source = provisional_source(accept_cmd_i.port, accept_cmd_i.recovery);
+  assign cmd_source = provisional_source(cmd_i.port, cmd_i.recovery);
 
   // message tables, first and last cell of each held message
   for (genvar p = 0; p < NumSources; p++) begin : gen_table

@@ -626,4 +626,9 @@ package hfh_pkg;
     return raw & ~17'd7;
   endfunction
 
+  // provisional run of a hold or a command: port 0, port 1 or the recovery input
+  function automatic logic [1:0] provisional_source(input logic port, input logic recovery);
+    return recovery ? 2'd2 : {1'b0, port};
+  endfunction
+
 endpackage
