@@ -14,7 +14,7 @@ row_of() {
 # one row, applied to its own copy of rtl/ and run through the make test harness
 if [ "${1:-}" = --row ]; then
   id=$2
-  IFS=$'\t' read -r _ _ _ file line old new _ test status <<< "$(row_of "$id")"
+  IFS=$'\t' read -r _ _ _ file _ _ _ _ test status <<< "$(row_of "$id")"
   dir=build/mutants/$id
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -24,16 +24,7 @@ if [ "${1:-}" = --row ]; then
     ln -s "$root/include" "$dir/include"
   fi
 
-  if ! OLD=$old NEW=$new awk -v target="$line" '
-    FNR == target {
-      match($0, /^[ \t]*/)
-      if (substr($0, RLENGTH + 1) != ENVIRON["OLD"]) exit 1
-      $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]
-      found = 1
-    }
-    { print }
-    END { if (!found) exit 1 }
-  ' "$file" > "$dir/mutated.sv"; then
+  if ! bash dv/mutants/apply_row.sh "$id" "$dir/mutated.sv"; then
     echo line-gone > "$dir/outcome"
     exit 0
   fi

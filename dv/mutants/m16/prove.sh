@@ -5,21 +5,13 @@
 set -euo pipefail
 
 cd "$(dirname "$0")/../../.."
-IFS=$'\t' read -r _ _ _ file line old new _ < <(awk -F '\t' '$1 == "M16"' dv/mutants/mutants.tsv)
+IFS=$'\t' read -r _ _ _ file _ < <(awk -F '\t' '$1 == "M16"' dv/mutants/mutants.tsv)
 dir=build/mutants/m16_proof
 rm -rf "$dir"
 mkdir -p "$dir"
 
-OLD=$old NEW=$new awk -v target="$line" '
-  FNR == target {
-    match($0, /^[ \t]*/)
-    if (substr($0, RLENGTH + 1) != ENVIRON["OLD"]) exit 1
-    $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]
-    found = 1
-  }
-  { print }
-  END { if (!found) exit 1 }
-' "$file" | sed 's/^module hfh_gap_place /module hfh_gap_place_mutant /' > "$dir/mutant.sv"
+bash dv/mutants/apply_row.sh M16 "$dir/applied.sv"
+sed 's/^module hfh_gap_place /module hfh_gap_place_mutant /' "$dir/applied.sv" > "$dir/mutant.sv"
 grep -q '^module hfh_gap_place_mutant ' "$dir/mutant.sv"
 
 cat > "$dir/prove.ys" <<SCRIPT
