@@ -4,13 +4,17 @@ create_clock -name core_clock -period $clk_period [get_ports clk_i]
 # data ports
 # Before placement rst_ni gets no input delay, so no path from it is timed. It is an unbuffered
 # high-fanout net until the reset tree is built, and its deassertion is synchronized in the top by
-# hfh_reset_sync. The layout flow sets HFH_RESET_TIMED, and rst_ni is then timed like a data input,
-# which checks recovery and removal at every flop it reaches.
+# hfh_reset_sync. The layout flow sets HFH_RESET_TIMED, and rst_ni is then timed from the edge
+# that releases the synchronizer, which checks recovery and removal at every flop it reaches and
+# every path on which it gates logic.
 set reset_timed [expr {[info exists ::env(HFH_RESET_TIMED)] && $::env(HFH_RESET_TIMED) eq "1"}]
 set data_inputs {}
+set reset_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if {$reset_timed || [get_full_name $port] ne "rst_ni"} {
+  if {[get_full_name $port] ne "rst_ni"} {
     lappend data_inputs $port
+  } elseif {$reset_timed} {
+    lappend reset_inputs $port
   }
 }
 
@@ -27,9 +31,22 @@ set_output_delay -clock core_clock -min [expr {-$io_min_delay}] [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
+# reset from the synchronizer
+# In the block a unit's rst_ni is the output of the last flop of hfh_reset_sync, not a path from
+# another unit's logic, so it gets the clock-to-output of that flop and the top's share of the
+# reset distribution (300 ps) instead of half the period. The unit's own reset tree is built and
+# timed by the flow behind the port. Half the period here would leave 5 ps for the outputs that
+# rst_ni gates.
+set reset_max_delay 300
+if {[llength $reset_inputs] > 0} {
+  set_input_delay -clock core_clock -max $reset_max_delay $reset_inputs
+  set_input_delay -clock core_clock -min $io_min_delay $reset_inputs
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_inputs
+}
+
 # path groups for the reports
 set registers [all_registers]
-group_path -name in2reg -from $data_inputs -to $registers
+group_path -name in2reg -from [concat $data_inputs $reset_inputs] -to $registers
 group_path -name reg2out -from $registers -to [all_outputs]
-group_path -name in2out -from $data_inputs -to [all_outputs]
+group_path -name in2out -from [concat $data_inputs $reset_inputs] -to [all_outputs]
 group_path -name reg2reg -from $registers -to $registers
