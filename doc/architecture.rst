@@ -1450,13 +1450,13 @@ hfh_sched
 ~~~~~~~~~
 
 hfh_sched chooses one record per cycle, a ring and one of its lane queues, and pops it from
-hfh_fanout itself. The classes (urgent, guaranteed, weighted), the token buckets and the deficit rules
-are those of the interface specification. Every bucket and deficit is charged with the record's
-bytes in the cycle the record is chosen, so the next choice already sees the charge. Each data ring
-has an urgent bucket filled at urgent_rate_i per tick, and urgent bytes are also charged to the
-ring's deficit, so rings that keep urgent GAP records queued cannot take more than their urgent rate
-ahead of the guaranteed minimums of the others. hfh_regs counts the urgent rates in the rate sum it
-checks.
+hfh_fanout itself. The classes (urgent, guaranteed, weighted), the token buckets and the deficit
+rules are those of the interface specification. Every bucket and deficit is charged with the
+record's bytes in the cycle the record is chosen, so the next choice already sees the charge. Each
+ring, the request ring included, has an urgent bucket filled at urgent_rate_i per tick, and urgent
+bytes are also charged to the ring's deficit, so rings that keep urgent GAP records queued cannot
+take more than their urgent rate ahead of the guaranteed minimums of the others. hfh_regs counts the
+urgent rates in the rate sum it checks.
 
 In the weighted class the ring holding the turn keeps it while its deficit covers its head record.
 When it does not, the turn moves to the next ring with a record, that ring's deficit gains its
@@ -1494,7 +1494,7 @@ Port                  Dir  Type                                         Descript
 ====================  ===  ===========================================  ================================================================
 ring_cfg_i            in   hfh_ring_cfg_t [CFG.num_rings+1]             weight, min_rate, enable, size_log2
 quantum_i             in   logic [15:0]                                 bytes per unit of weight
-urgent_rate_i         in   logic [15:0]                                 urgent bucket rate in bytes per tick, every data ring
+urgent_rate_i         in   logic [15:0]                                 urgent bucket rate in bytes per tick, every ring
 queue_present_i       in   logic [CFG.num_rings][CFG.num_lanes]         from hfh_fanout
 queue_more_i          in   logic [CFG.num_rings][CFG.num_lanes]         from hfh_fanout
 queue_head_bytes_i    in   logic [16:0] [CFG.num_rings][CFG.num_lanes]  from hfh_fanout

@@ -96,13 +96,17 @@ Field       Value
 ``strb``    set for the bytes written, see `Bursts`_
 ==========  ==========================================================
 
-``b_ready`` is high at all times out of reset, from the first cycle after
-``rst_ni`` rises. A response of OKAY or EXOKAY completes a burst, and SLVERR or
-DECERR is a write error (see `Write errors`_). At most 256 bursts and 512 beats
-are outstanding at once over all IDs, and ``WRITE_LIMIT`` lowers either limit
-for an interconnect that accepts fewer. A burst is outstanding from its AW
-handshake until its write response, and the slot of a burst whose response is
-accepted in one cycle can carry a new AW from the next cycle.
+``b_ready`` is high at all times out of reset, from the first cycle after the
+block leaves reset (see `Reset`_). A response of OKAY or EXOKAY completes a
+burst, and SLVERR or DECERR is a write error (see `Write errors`_). At most 256
+bursts and 512 beats are outstanding at once over all IDs, and ``WRITE_LIMIT``
+lowers either limit for an interconnect that accepts fewer. A burst is
+outstanding from its AW handshake until its write response, and the slot of a
+burst whose response is accepted in one cycle can carry a new AW from the next
+cycle. A new ``WRITE_LIMIT`` holds for every AW that becomes valid after the
+cycle in which ``b_valid`` of its AXI4-Lite write rises. An AW that is already
+valid then completes, and after a lowered limit no AW becomes valid that would
+take the outstanding bursts or beats above it.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -1166,9 +1170,9 @@ refused access, and the write of ``GROUP_COMMAND`` itself is answered with OKAY.
 Global block
 ~~~~~~~~~~~~
 
-=======  ==========================  =======  ======  ==========  ===============================================
+=======  ==========================  =======  ======  ==========  ==============================================================
 Offset   Register.Field              Bits     Access  Reset       Description
-=======  ==========================  =======  ======  ==========  ===============================================
+=======  ==========================  =======  ======  ==========  ==============================================================
 0x000    ``ID``                      31:0     RO      0x48460100  block identifier 0x4846 and version 1.0
 0x004    ``CONFIG.CHANNELS``         7:0      RO      CFG         ``CFG.num_channels``
 0x004    ``CONFIG.RINGS``            15:8     RO      CFG         ``CFG.num_rings``
@@ -1180,7 +1184,7 @@ Offset   Register.Field              Bits     Access  Reset       Description
 0x014    ``STATUS.IDLE``             0        RO      0           QUIESCE is set and no write is outstanding
 0x018    ``TICK_PERIOD``             15:0     RW      320         cycles per tick, 256 to 65,535 (VALUE)
 0x01C    ``QUANTUM``                 15:0     RW      512         DWRR bytes per weight unit, 0 refused (VALUE)
-0x020    ``URGENT_RATE``             15:0     RW      0           urgent bytes per tick for each data ring
+0x020    ``URGENT_RATE``             15:0     RW      0           urgent bytes per tick for each ring, the request ring included
 0x024    ``RATE_SUM``                21:0     RO      0           S of the rate rule
 0x028    ``COMMITTED_CELLS``         16:0     RO      0           committed count of the reorder buffer
 0x030    ``ERROR_STATUS.*``          8:0      W1C     0           causes of refused accesses, bits below
@@ -1199,7 +1203,7 @@ Offset   Register.Field              Bits     Access  Reset       Description
 0x06C    ``RESPONSE_OVERRUN``        31:0     RO      0           response packets dropped as OVERRUN
 0x070    ``WRITE_LIMIT.BURSTS``      8:0      RW      256         outstanding bursts, 1 to 256 (VALUE)
 0x070    ``WRITE_LIMIT.BEATS``       25:16    RW      512         outstanding beats, 4 to 512 (VALUE)
-=======  ==========================  =======  ======  ==========  ===============================================
+=======  ==========================  =======  ======  ==========  ==============================================================
 
 ``ERROR_STATUS`` bits are ``READ_ONLY`` (0), ``UNMAPPED`` (1), ``STROBE`` (2),
 ``VALUE`` (3), ``BUSY`` (4), ``RATE`` (5), ``RESERVE`` (6), ``RING_STATE`` (7)
@@ -1466,10 +1470,12 @@ slave. ``irq_o`` is low as well.
 
 After reset every register holds its reset value, every counter is 0, the group
 tables are empty, channels and rings are disabled, contexts are free and every
-cell is free. RAM contents are not reset, and nothing depends on them. An access
-in the first cycle after reset is handled normally. A MAC or recovery beat in
-that cycle is accepted and discarded with the rest of its frame, and an
-AXI4-Lite access is accepted and answered.
+cell is free. RAM contents are not reset, and nothing depends on them. Requests
+outstanding at a reset are void. The recovery source is reset with the block and
+answers no request made before the reset. An access in the first cycle after
+reset is handled normally. A MAC or recovery beat in that cycle is accepted and
+discarded with the rest of its frame, and an AXI4-Lite access is accepted and
+answered.
 
 Quiesce
 ~~~~~~~
