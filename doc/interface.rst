@@ -293,12 +293,15 @@ it is flagged first and last in packet.
 Framing errors
 ~~~~~~~~~~~~~~
 
-A message is released to sequencing as soon as its last byte has arrived,
-unless that byte lies in the beat that ingress flags with an error. An error
-ends the packet. The message in progress and the rest of the packet are
-dropped, and messages already released stand. Framing reports the packet once,
-under the first error it finds as the bytes arrive, and under the upper row of
-this table when two are found at the same point.
+A message is released to sequencing as soon as its last byte has arrived, unless
+that byte lies in the beat that ingress flags with an error. The beat that
+ingress flags with an error is the last 16-byte payload beat that it passes to
+framing, counted from the first byte of the UDP payload, also when the error
+arrives in a later beat of padding or FCS. An error ends the packet. The message
+in progress and the rest of the packet are dropped, and messages already
+released stand. Framing reports the packet once, under the first error it finds
+as the bytes arrive, and under the upper row of this table when two are found at
+the same point.
 
 ==================  ============================================================================
 Reason              Condition
@@ -720,16 +723,19 @@ from the stored one, and when the ring is enabled. GAP records made here have
 line 3, flag bit 4 (delivery drop) set and the packet-sequencing flag clear, and
 their timestamp is ``time_i`` when they are read from the queue for writing. A
 ring drops whole packets of a channel that uses packet sequencing, deciding at
-the packet's first message, which reserves room for the whole packet, and then
-its GAP record names packet numbers. A packet that is cut short returns the
-room it did not use at the channel's next item, or when the channel is
-disabled. A message of the packet that arrives after that return is charged on
-its own and cuts the packet when it does not fit. Because any one message of a
-packet can be as long as the packet's flit bound, a packet whose bound x 64 + 32
-exceeds the ring's record limit is dropped whole at its first message. A
-ring that drops any item between SNAP_BEGIN and SNAP_END drops the rest of the
-snapshot, and before its next item writes a GAP record naming the replaced
-range.
+the packet's first message, which reserves room for the packet's flit bound, and
+then its GAP record names packet numbers. The flit bound is the packet's payload
+(the UDP payload, or the packet of a response frame) in 64-byte flits, rounded
+up, plus its message count, or without a count field plus its payload bytes
+divided by the largest power of two not above ``length_offset`` +
+``length_bytes``, rounded down. A packet that is cut short returns the room it
+did not use at the channel's next item, or when the channel is disabled. A
+message of the packet that arrives after that return is charged on its own and
+cuts the packet when it does not fit. Because any one message of a packet can be
+as long as the packet's flit bound, a packet whose bound x 64 + 32 exceeds the
+ring's record limit is dropped whole at its first message. A ring that drops any
+item between SNAP_BEGIN and SNAP_END drops the rest of the snapshot, and before
+its next item writes a GAP record naming the replaced range.
 
 Scheduler
 ~~~~~~~~~
@@ -986,7 +992,8 @@ passes them to the feed's retransmission server. It has the same registers and
 rules as a data ring, except that it has no subscriptions or queues, its records
 are always urgent, they wait for space instead of being dropped, and the ring is
 served in the urgent class. A request record has kind REQUEST, line 3, the
-urgent flag, the channel and epoch of the gap, and a 32-byte payload.
+urgent flag alone as its flags, the channel and epoch of the gap, and a 32-byte
+payload.
 
 ======  =====  =========================================================================
 Offset  Bytes  Content
