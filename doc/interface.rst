@@ -427,17 +427,18 @@ line R and *s* not inside a gap                     dropped and counted in DUP_R
 ==================================================  ========================================================
 
 A provisional message is judged again when its packet closes. If *s* is then
-still at or above H and not E, the message is held, the gap [H, *s*) is opened
-if *s* is above H, and H becomes *s* + 1. Held messages are delivered in
-position order as soon as every gap below them has closed. No position is
-delivered twice or out of order within a session.
+still at or above H and not E, the message is held, the gap [H, *s*) is opened,
+or the tail gap extended (see `Gaps`_), if *s* is above H, and H becomes
+*s* + 1. Held messages are delivered in position order as soon as every gap
+below them has closed. No position is delivered twice or out of order within a
+session.
 
 A heartbeat at position *s* is delivered as a HEARTBEAT record when *s* = E and
 no heartbeat has been delivered since E last moved, and the channel is not
 draining held messages. A heartbeat is never provisional, because its packet is
-complete when it arrives. A heartbeat above H opens the gap [H, *s*) and sets H
-to *s* when it is judged. Other heartbeats, and heartbeats on line R, are
-dropped without being counted.
+complete when it arrives. A heartbeat above H opens the gap [H, *s*), or extends
+the tail gap (see `Gaps`_), and sets H to *s* when it is judged. Other
+heartbeats, and heartbeats on line R, are dropped without being counted.
 
 A message whose session id is the previous session id is stale, dropped and
 counted in STALE. A message whose session id is neither the current nor the
@@ -478,12 +479,14 @@ Gaps
 A channel has at most four open gaps. A message that would need a fifth gap is
 dropped, counted in REFUSED, and its position stays uncovered above H, so a
 later message or heartbeat opens a gap over it. Every gap opened above H
-increments GAPS. Splitting a gap does not.
+increments GAPS. Splitting a gap does not. A message or heartbeat above H
+extends the tail gap when that gap ends at H and is not lost, and then opens no
+gap and leaves GAPS unchanged.
 
 A gap has a window of ``gap_window`` ticks, started when it opens, for the other
-line to fill it. In ``AB`` mode a gap opened while the other line is down skips
-its window. When the window expires, the gap is recovered according to the
-channel's recovery mode.
+line to fill it. In ``A_ONLY`` and ``B_ONLY`` modes, and in ``AB`` mode for a
+gap opened while the other line is down, a gap skips its window. When the window
+expires, the gap is recovered according to the channel's recovery mode.
 
 =============  ==============================================================================
 Mode           Action at window expiry
@@ -494,7 +497,8 @@ Mode           Action at window expiry
 ``NONE``       the gap is lost
 =============  ==============================================================================
 
-While the request ring is disabled, every mode acts as ``NONE``.
+While the request ring is disabled, every mode acts as ``NONE``, and a gap whose
+request is already out is lost at that request's answer or timeout.
 
 Retransmission
 ~~~~~~~~~~~~~~
@@ -586,7 +590,8 @@ Line health
 A line is down after ``line_timeout`` ticks without a packet of that line for
 the channel, and up again at its next packet. Heartbeats count as packets. Each
 change from up to down increments LINE_DOWN. A ``line_timeout`` of 0 keeps both
-lines up. Line health is tracked in every arbitration mode.
+lines up. Both lines of a newly enabled channel start up, and their timeouts
+count from the commit event. Line health is tracked in every arbitration mode.
 
 Packet sequencing
 ~~~~~~~~~~~~~~~~~

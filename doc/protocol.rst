@@ -120,7 +120,7 @@ Recovery and sessions:
 6. A context's generation advances with every request it issues (the first request, a retry, a request for a changed range and a snapshot). hfh_recov accepts a response only when its context, generation and session match at the start, and it acts on the end of a response only when context, generation and epoch still match. A false match then needs 256 requests from one context while one response packet is in flight.
 7. After a response ends with its gap still open, the gap's range has changed, and hfh_recov requests the current range with the retries restored. After a timeout, a changed range is requested with the retries restored, an unchanged range is requested again while retries remain, and then the snapshot fallback follows.
 8. A message that splits a requested gap leaves the context with the lower part, and the upper part becomes pending for a context of its own. A split of a waiting gap leaves both parts waiting.
-9. A message or heartbeat above H extends the tail gap when that gap ends at H and is waiting, pending or requested. Otherwise a new gap [H, s) opens.
+9. A message or heartbeat above H extends the tail gap when that gap ends at H and is waiting, pending or requested, and then opens no gap and leaves GAPS unchanged. Otherwise a new gap [H, s) opens.
 10. A snapshot replaces the range from E to its sequence q, where q is at least the last position requested. It removes the gaps inside that range, trims a gap that straddles q, drops held positions up to q, and sets E to q + 1 and H to at least q + 1. A channel has at most one snapshot outstanding, and a gap whose retries run out while another snapshot is outstanding is marked lost.
 11. Messages on line R are never provisional, since they lie below H of the epoch that requested them.
 12. A message released cut-through at E, or into an open gap, under a corrupted sequence number is taken at the false position, and the true message of that position is later dropped as a duplicate. The frame's error is counted, and the corruption is not repaired. This residual is the cost of cut-through and is outside the rule for provisional messages.
