@@ -435,10 +435,12 @@ session.
 
 A heartbeat at position *s* is delivered as a HEARTBEAT record when *s* = E and
 no heartbeat has been delivered since E last moved, and the channel is not
-draining held messages. A heartbeat is never provisional, because its packet is
-complete when it arrives. A heartbeat above H opens the gap [H, *s*), or extends
-the tail gap (see `Gaps`_), and sets H to *s* when it is judged. Other
-heartbeats, and heartbeats on line R, are dropped without being counted.
+draining held messages. Draining held messages includes the messages of a
+provisional packet that leave the buffer after its close. A heartbeat is never
+provisional, because its packet is complete when it arrives. A heartbeat above H
+opens the gap [H, *s*), or extends the tail gap (see `Gaps`_), and sets H to *s*
+when it is judged. Other heartbeats, and heartbeats on line R, are dropped
+without being counted.
 
 A message whose session id is the previous session id is stale, dropped and
 counted in STALE. A message whose session id is neither the current nor the
@@ -570,7 +572,10 @@ and then drop the newer one as stale.
 The change then runs in this order.
 
 1. Every open gap of the old session is marked lost and reported in position
-   order as a GAP record, and the runs between the gaps are delivered.
+   order as a GAP record, and the runs between the gaps are delivered. A
+   snapshot still arriving is abandoned without a SNAP_END record when its
+   context is freed in step 2, and the gaps it was to replace are reported lost
+   here with the others.
 2. The channel's recovery contexts are freed, and responses still on their way
    are dropped.
 3. The old id becomes the previous id, the epoch is raised by one, and E and H
