@@ -624,14 +624,15 @@ Reorder buffer
 
 Held messages are kept in a shared buffer of ``CFG.num_cells`` cells of 64
 bytes. A held message takes max(1, ceil(length / 64)) cells. The committed count
-is the sum over channels of the larger of each channel's use and its
-reservation. A channel's holds are always granted up to ``reserve_cells``.
-Above it, a hold of *k* cells by a channel with use *u* is granted only while
-*u* + *k* is at most ``reserve_cells`` + ``cap_cells`` and the committed count
-plus the growth of the channel's share, *u* + *k* - max(*u*, ``reserve_cells``),
-is at most the total. A freed cell counts for later holds from the
-second cycle after its free, and a raised ``reserve_cells`` or ``cap_cells``
-applies to holds from the second cycle after its commit event.
+is the sum over channels, disabled ones included, of the larger of each
+channel's use and its reservation. A channel's holds are always granted up to
+``reserve_cells``. Above it, a hold of *k* cells by a channel with use *u* is
+granted only while *u* + *k* is at most ``reserve_cells`` + ``cap_cells`` and
+the committed count plus the growth of the channel's share,
+*u* + *k* - max(*u*, ``reserve_cells``), is at most the total. A freed cell
+counts for later holds from the second cycle after its free, and a raised
+``reserve_cells`` or ``cap_cells`` applies to holds from the second cycle after
+its commit event.
 
 A lowered setting applies to holds at most ``CFG.num_channels`` + 1 cycles after
 its commit event (65 cycles in the full configuration), also for a channel that
@@ -639,7 +640,9 @@ asks for cells in every cycle. The reservation then falls to the larger of
 ``reserve_cells`` and the channel's use, and the cap to the larger of
 ``cap_cells`` and the use above the reservation, where the use counts a hold
 asked in that cycle. Both keep following the use down at least once every
-``CFG.num_channels`` cycles until they reach the committed values.
+``CFG.num_channels`` cycles until they reach the committed values. Holds are
+checked against the reservation and cap as they fall, not against the committed
+values, and the committed count takes the same reservation.
 
 The cells are spread over banks, and the two lanes must write distinct banks in
 a cycle. A hold is therefore also refused, within its reservation too, when the
@@ -650,9 +653,10 @@ are fewer than the free cells of one bank plus the hold, which in the block
 happens only near the total. The exact timing of this rule is that of hfh_buf
 in the architecture document.
 
-A refused message is dropped and counted in REFUSED, and its position is left
-inside or at the tail of a gap, so it is recovered like any other loss. The
-buffer never stalls ingress.
+A refused message is dropped and counted in REFUSED. A refused position inside
+a gap stays in it, so it is recovered like any other loss. A refused position at
+or above H stays uncovered above H, as for a fifth gap, until a later message or
+heartbeat opens a gap over it. The buffer never stalls ingress.
 
 A message at E that fills the head gap of a channel that is not draining is
 delivered without entering the buffer, so recovery does not wait for buffer
