@@ -130,37 +130,79 @@ hfh_ring      write tracker (u_track.u_entries)                256 x 33     fake
 Constraints
 -----------
 
-The same constraints apply to a unit top and to hfh. Every unit input comes from another
+The same constraints apply to a unit top and to hfh. Every unit data input comes from another
 unit, so the period of a path that crosses a unit port is split evenly between the two sides. A
 unit that meets its constraints then meets the period at the top for every path across its ports,
-as long as the unit on the other side meets its own. A path that passes straight from an input to
-an output is left with no time under this split and is always reported.
+as long as the unit on the other side meets its own. A path that passes straight from a data input
+to an output is left with no time under this split and is always reported.
 
-=======================  ===================================  =====================================================================
-Constraint               Value                                Reason
-=======================  ===================================  =====================================================================
-clock core_clock         clk_i, 3,125 ps                      the 320 MHz core clock
-maximum input delay      1,560 ps on every data input         the logic in front of the port in the driving unit, half the period
-maximum output delay     1,560 ps on every output             the logic behind the port in the receiving unit, half the period
-minimum input delay      30 ps on every data input            the earliest change, which the driving unit's minimum output delay holds it to
-minimum output delay     -30 ps on every output               the output holds 30 ps after the edge, about the hold time of an ASAP7 flop at the BC corner
-driving cell             BUFx2_ASAP7_75t_R on data inputs     a realistic input slew
-rst_ni                   no input delay, so not timed         an unbuffered high-fanout net before placement, see below
-=======================  ===================================  =====================================================================
+=======================  ===========================================  =====================================================================
+Constraint               Value                                        Reason
+=======================  ===========================================  =====================================================================
+clock core_clock         clk_i, 3,125 ps                              the 320 MHz core clock
+maximum input delay      1,560 ps on every data input                 the logic in front of the port in the driving unit, half the period
+maximum output delay     1,560 ps on every output                     the logic behind the port in the receiving unit, half the period
+minimum input delay      30 ps on every data input                    the earliest change, which the driving unit's minimum output delay holds it to
+minimum output delay     -30 ps on every output                       the output holds 30 ps after the edge, about the hold time of an ASAP7 flop at the BC corner
+driving cell             BUFx2_ASAP7_75t_R on data inputs             a realistic input slew
+rst_ni before placement  no input delay, so not timed                 an unbuffered high-fanout net before placement, see below
+rst_ni in the layout     300 ps maximum and 30 ps minimum input       the clock-to-output of the last flop of hfh_reset_sync and the top's
+                         delay, driving cell BUFx2_ASAP7_75t_R        share of the reset distribution
+=======================  ===========================================  =====================================================================
 
 Before placement only data pins are constrained and timed. rst_ni is a high-fanout net that has no
-buffer tree until placement, and the top synchronizes its release with hfh_reset_sync, so its
-recovery and removal checks belong to make pnr, after the reset tree is built. Without an input
-delay no path from rst_ni is timed, which also leaves untimed the few places where rst_ni feeds
-data logic (the write enables of the hfh_ring staging RAMs and s_tready_o of hfh_rx_parse). There
-is no other timing exception.
+buffer tree until placement, so its recovery and removal checks belong to the layout. Without an
+input delay no path from rst_ni is timed, which also leaves untimed every place where the reset
+feeds logic (table below).
+
+The layout flow sets HFH_RESET_TIMED, and rst_ni then gets an input delay of its own. In the block a
+unit's rst_ni is the output of the last flop of hfh_reset_sync, ANDed with the block's rst_ni in
+the top, and not a path through another unit's logic, so its maximum input delay is that flop's
+clock-to-output plus the top's share of the reset distribution, 300 ps, instead of the 1,560 ps of
+a data input. The unit's own reset tree is built behind the port and timed by the flow. Recovery and
+removal are checked at every flop that the reset reaches, and every path on which it gates logic is
+timed. Half the period would leave 5 ps for the outputs that rst_ni gates directly. There is no
+other timing exception.
+
+The reset feeds logic, and not only the asynchronous reset of a flop, in the places below. In the
+units each holds a ready, a valid, a RAM enable or the lane arbiter's picks low in reset. A path
+that ends at an output of the unit runs from rst_ni to that output and is timed against the 1,560 ps
+output delay.
+
+=============  ================  ===================================  ==============================================================
+Unit           Module            Signal                               What it gates
+=============  ================  ===================================  ==============================================================
+hfh            hfh               rst_n                                every unit's rst_ni, the synchronizer output ANDed with rst_ni
+hfh_rx_parse   hfh_rx_parse      s_tready_o                           the MAC stream's ready (mac_tready_o), rst_ni itself, an output
+hfh_seq        hfh_seq_arb       port_desc_ready_o                    the descriptor ready of each port's hfh_frame, an output
+hfh_seq        hfh_seq_arb       busy                                 every pick of the lane arbiter
+hfh_seq        hfh_seq_route     drain_ready_o                        the ready of hfh_gap's drain items, an output
+hfh_gap        hfh_gap           gap_cmd_ready_o                      the ready of hfh_seq's gap commands, an output
+hfh_gap        hfh_gap_timer     write_half                           the write enables of the deadline RAMs
+hfh_gap        hfh_gap_timer     read enable of u_deadlines           the read of the deadline RAMs by the timer scan
+hfh_recov      hfh_recov_rx      tready_o                             the recovery stream's ready (recovery_tready_o), rst_ni itself,
+                                                                      an output
+hfh_ring       hfh_ring_stage    write and read enables of u_ram      the staging RAMs
+hfh_ring       hfh_ring_track    b_ready_o                            b_ready of the AXI4 master, rst_ni itself, an output, and the
+                                                                      capture of a write response
+hfh_regs       hfh_regs_lite     aw_ready, w_ready, ar_ready          the AXI4-Lite readies, outputs, and the capture of AW, W and AR
+hfh_regs       hfh_regs_lite     s_lite_o.b_valid, s_lite_o.r_valid   the AXI4-Lite response valids, outputs
+hfh_regs       hfh_regs_channel  read enable of u_shadow              the read of the channel shadow RAM
+hfh_regs       hfh_regs_stats    write and read enables of u_work     the counter RAMs, the working copy and the copy that serves
+                                 and u_view                           register reads
+=============  ================  ===================================  ==============================================================
+
+hfh is not laid out, and there rst_ni is the block's own asynchronous input. The list was taken
+from every use of rst_ni in rtl/ other than reset branches, sensitivity lists, port connections and
+assertions.
 
 Layout
 ------
 
 make pnr-unit UNIT=<module> runs the flow to the routed design at the pnr size with HFH_LAYOUT set,
 which sizes the core at CORE_UTILIZATION 30 with CORE_ASPECT_RATIO 1 and PLACE_DENSITY 0.50 and
-times rst_ni as a data input once the flow has buffered it (HFH_RESET_TIMED in the constraints).
+times rst_ni from the synchronizer's release once the flow has buffered it (HFH_RESET_TIMED, see
+`Constraints`_).
 syn/pnr_report.tcl reads the routed design and writes layout.txt (cells, macros, area, unrouted
 nets, worst setup and hold slack at WC and BC) and layout_paths.txt, and syn/pnr_summary.pl adds
 the router's DRC count and fails on a missing report, a missing field or a line it cannot parse.
@@ -185,8 +227,10 @@ hfh_rx_parse   make pnr-unit                   23,600     3,928      -59        
                                                                                   BC hold +15, 0 DRC
 =============  ==============================  =========  =========  ===========  ============================
 
-The one failing path of hfh_rx_parse after layout runs from rst_ni to s_tready_o through two
-buffers, because s_tready_o is rst_ni itself, and the even port split leaves 5 ps for it. Every
-register path of the unit meets the period with at least 793 ps at WC. The whole block at full size
-has not finished synthesis (furthest stage the fine synthesis, 156 minutes at 6.7 GB). The timing
-of the other units before placement is given in the README with the tree each figure was taken on.
+Both layout rows were measured while rst_ni was timed as a data input, with 1,560 ps of input delay.
+The one failing path of hfh_rx_parse in that run went from rst_ni to s_tready_o through two buffers,
+because s_tready_o is rst_ni itself, and the even port split left 5 ps for it. Every register path
+of the unit met the period with at least 793 ps at WC. Neither unit has been laid out again with the
+300 ps reset delay. The whole block at full size has not finished synthesis (furthest stage the fine
+synthesis, 156 minutes at 6.7 GB). The timing of the other units before placement is given in the
+README with the tree each figure was taken on.
