@@ -51,7 +51,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # layout
-# The core is sized from the cell area, and the reset is timed as a data input once the flow has
+# The core is sized from the cell area, and the reset is timed from the synchronizer once the flow has
 # buffered it, so recovery and removal are checked against the synchronized deassertion.
 ifeq ($(HFH_LAYOUT),1)
   export CORE_UTILIZATION ?= 30
