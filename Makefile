@@ -113,6 +113,8 @@ elab-%: rtl/hfh_%.f FORCE
 
 # tests
 
+# a test listed in dv/known_failing.txt as NAME FIGURE[,FIGURE...] REASON is known failing when it
+# misses some of those figures and fails nothing else
 test:
 	@if [ -z "$(TESTS)" ]; then echo "no test found under dv/unit or dv/top" >&2; exit 1; fi
 	@rm -f $(TESTS:%=$(BUILD)/test/%/result) $(TESTS:%=$(BUILD)/test/%/coverage.dat)
@@ -122,12 +124,19 @@ test:
 	@passed=0; failed=0; unexpected=0; \
 	for test in $(TESTS); do \
 	  result=$$(cat $(BUILD)/test/$$test/result); \
-	  reason=$$(if [ -f dv/known_failing.txt ]; then \
-	    sed -n "s/^$$test[[:space:]]\+//p" dv/known_failing.txt | head -n 1; fi); \
+	  read -r figures reason <<< "$$(if [ -f dv/known_failing.txt ]; then \
+	    sed -n "s/^$$test[[:space:]]\+//p" dv/known_failing.txt | head -n 1; fi)"; \
+	  excused=0; \
+	  if [ "$${result%% *}" = missed ] && [ -n "$$reason" ]; then \
+	    excused=1; \
+	    for figure in $${result#missed }; do \
+	      case ",$$figures," in *",$$figure,"*) ;; *) excused=0 ;; esac; \
+	    done; \
+	  fi; \
 	  if [ "$$result" = pass ]; then \
 	    passed=$$((passed + 1)); \
-	    printf 'PASS           %s%s\n' $$test "$${reason:+ (listed as known failing)}"; \
-	  elif [ -n "$$reason" ]; then \
+	    printf 'PASS           %s%s\n' $$test "$${figures:+ (listed as known failing)}"; \
+	  elif [ $$excused -eq 1 ]; then \
 	    failed=$$((failed + 1)); \
 	    printf 'KNOWN FAILING  %s (%s): %s\n' $$test "$$result" "$$reason"; \
 	  else \
@@ -138,8 +147,10 @@ test:
 	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt; \
 	[ $$unexpected -eq 0 ]
 
-# result is pass, fail, no-build or time-out, and the test passes only on exit 0 with
-# TEST PASSED as the last line that is not one of the simulator's own "- " lines
+# result is pass, missed FIGURE..., fail, no-build or time-out, read from the exit status and the
+# last line that is not one of the simulator's own "- " lines. A test passes on exit 0 with
+# TEST PASSED, and one that exits 0 with TEST MISSED and the customer figures it measured and
+# missed has failed nothing else
 run_test = \
   rm -f $(@D)/coverage.dat; \
   $(call measure,run) timeout -k 10 $(RUN_TIMEOUT) $(1) +verilator+seed+$(SEED) \
@@ -147,8 +158,14 @@ run_test = \
     || status=$$?; \
   last=$$(grep -v '^- ' $(@D)/run.log | tail -n 1 || true); \
   if [ $$status -eq 124 ]; then echo time-out > $@; \
-  elif [ $$status -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then echo pass > $@; \
-  else echo fail > $@; fi
+  elif [ $$status -ne 0 ]; then echo fail > $@; \
+  else \
+    case "$$last" in \
+      "TEST PASSED") echo pass ;; \
+      "TEST MISSED "?*) echo "missed $${last\#TEST MISSED }" ;; \
+      *) echo fail ;; \
+    esac > $@; \
+  fi
 
 $(UNIT_TESTS:%=$(BUILD)/test/%/result): $(BUILD)/test/%/result: FORCE
 	@rm -f $@ $(@D)/times; mkdir -p $(@D)

@@ -190,7 +190,7 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the top-level test
    * - ring
      - record bytes and padding, wrap marker and exact end, the space rule, bursts of at most four beats inside 256 bytes with exact strobes, 256 bursts and 512 beats outstanding, per-ring order, the three publish rules (a free-space publish of a resting rule may wait for the next read pointer write) and publish order, writeback and interrupt, SLVERR and DECERR, quiesce and idle, disable, write combining, ring 16 waiting for space
    * - delivery_perf
-     - hfh_delivery at 80% load (0.56 records of 48 bytes per cycle) over 4 and over 16 low-latency rings with no drop, latency from the lane input to the AW handshake of the record's first byte against the delivery rows of the latency budget (p99.9 at most 19 cycles), the write rate of 1,024-byte records with WRITE_LIMIT at 64 bursts and with a host that accepts 64 bursts against 131 Gb/s, and the rate with no limit but the block's own, each with the statistics outputs checked against the host
+     - hfh_delivery at 80% load (0.56 records of 48 bytes per cycle) over 4 and over 16 low-latency rings with no drop, latency from the lane input to the AW handshake of the record's first byte against the delivery rows of the latency budget (p99.9 at most 19 cycles), the write rate of 1,024-byte records with WRITE_LIMIT at 64 bursts against the 130.7 Gb/s that allows one cycle of turnaround (architecture specification, Budgets) and with a host that accepts 64 bursts against 131 Gb/s, and the rate with no limit but the block's own, each with the statistics outputs checked against the host
    * - delivery_fairness
      - hfh_delivery with 16 saturated rings weighted 1 to 8 twice, each ring's bytes written in two 200,000-cycle windows within 3% of its weighted share
    * - delivery_threshold_floor
@@ -208,7 +208,11 @@ Top-level tests
 ---------------
 
 Top-level tests sit in dv/top/ and drive the block hfh through its ports. The four target tests
-measure the customer's figures, and make test reports each with the test's name.
+measure the customer's figures, and make test reports each with the test's name. A target test, and
+delivery_perf among the unit tests, reports a figure that it measures and misses by the figure's
+name and runs on, while every other check fails the test at once. A test whose only problems are
+missed figures ends with TEST MISSED and their names, and make test counts it as known failing only
+when dv/known_failing.txt lists the test with each of those figures.
 
 .. list-table::
    :header-rows: 1
@@ -222,7 +226,7 @@ measure the customer's figures, and make test reports each with the test's name.
      - exact comparison of every record, the ring stream with its wrap markers, and stats(ch)
    * - top_latency
      - 64 channels on both pairs in AB mode, 16 low-latency rings with 4 channels each, 24-byte messages at 80% of line rate on all ports, 1 us write latency
-     - from the accept of the beat holding a message's last byte on the winning line to the AW handshake of the burst carrying its record's first byte, at most 48 cycles for every message after warm-up, with the slot and beat waits reported, then again with the channels moved to 4 rings. The stage monitor reports p50, p99.9 and maximum per stage in both runs
+     - from the accept of the beat holding a message's last byte on the winning line to the AW handshake of the burst carrying its record's first byte, at most 48 cycles for every message after warm-up and no ring drop, with the slot and beat waits reported, then again with the channels moved to 4 rings. The stage monitor reports p50, p99.9 and maximum per stage in both runs
    * - top_fairness
      - 16 saturated rings weighted 1 to 8 twice, no minimum or urgent rate, fed through the four MAC ports at line rate with frames of 60 24-byte messages on 32 channels (A_ONLY on ports 0 and 2, B_ONLY on ports 1 and 3), each channel in the four rings of its index modulo 4, so every ring receives about three times its share and drops the rest
      - each ring's record bytes issued (by the AW of the record's first byte) in every 200,000-cycle window after 20,000 cycles of warm-up within 3% of weight / total weight times all bytes issued in the window. make test runs one window to stay within the run limit, and ``+windows=N`` runs up to eight. Every ring must drop at least once, or it was not saturated. The records are not compared with the reference model, which would hold millions of them, but per ring and channel positions must rise by one or a delivery GAP record must name exactly the skipped range

@@ -761,7 +761,7 @@ module hfh_tb_harness;
             host.markers_read[r],
             host.exact_ends[r]
         );
-    $display("TEST PASSED");
+    $display("%s", outcome());
     $finish;
   endtask
 

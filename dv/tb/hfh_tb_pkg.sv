@@ -43,6 +43,21 @@ package hfh_tb_pkg;
     $fatal(1);
   endfunction
 
+  // customer figures measured and missed, named in the last line of a test that has no failure
+  string missed_figures[$];
+
+  function automatic void miss(input string figure, input string message);
+    $display("MISSED %s: %s", figure, message);
+    foreach (missed_figures[i]) if (missed_figures[i] == figure) return;
+    missed_figures.push_back(figure);
+  endfunction
+
+  function automatic string outcome();
+    string line = missed_figures.size() > 0 ? "TEST MISSED" : "TEST PASSED";
+    foreach (missed_figures[i]) line = {line, " ", missed_figures[i]};
+    return line;
+  endfunction
+
   // stats(ch) as the customer reads it
   typedef struct {
     logic [31:0] dup_a;

@@ -334,7 +334,7 @@ module hfh_tb_recov;
              h.host.max_beats);
     $display("records read %0d, request records %0d, response frames sent %0d", monitor.records,
              server.requests.size(), server.frames_sent);
-    $display("TEST PASSED");
+    $display("%s", outcome());
     $finish;
   endtask
 

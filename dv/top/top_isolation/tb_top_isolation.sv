@@ -159,11 +159,17 @@ module tb_top_isolation;
       $display("top_isolation: gap channel REFUSED %0d, %0d requests withheld", counts.refused,
                r.server.requests.size());
       if (trace_faults > 0) fail("the stage monitor could not trace every measured record");
+      if (base_count == 0 || r.monitor.latency.size() == 0) fail("no record was measured");
       if (base_p999 > TargetCycles)
-        fail($sformatf(
+        miss("latency", $sformatf(
              "p99.9 latency of the baseline is %0d cycles, above %0d", base_p999, TargetCycles));
       if (fault_p999 > base_p999 + Growth)
-        fail($sformatf("p99.9 latency grew from %0d to %0d cycles", base_p999, fault_p999));
+        miss("latency-growth", $sformatf(
+             "p99.9 latency grew from %0d to %0d cycles, more than %0d",
+             base_p999,
+             fault_p999,
+             Growth
+             ));
       r.finish();
     end
 

@@ -11,8 +11,6 @@ module tb_top_latency;
   localparam int TargetCycles = 48;
 
   longint next_sequence[Channels];
-  int misses = 0;
-  int trace_faults = 0;
 
   function automatic int unsigned group_of(input int channel, input int line);
     return h.ip($sformatf("239.6.%0d.%0d", line, channel));
@@ -73,11 +71,15 @@ module tb_top_latency;
              h.host.bursts_issued ? h.host.outstanding_sum / h.host.bursts_issued : 0);
     hfh_tb_stage_pkg::take_model();
     hfh_tb_stage_pkg::report($sformatf("%0d rings", rings));
-    if (hfh_tb_stage_pkg::errors > 0 || hfh_tb_stage_pkg::untraced > 0) trace_faults++;
+    if (hfh_tb_stage_pkg::errors > 0 || hfh_tb_stage_pkg::untraced > 0)
+      fail($sformatf("%0d rings: the stage monitor could not trace every measured record", rings));
     hfh_tb_stage_pkg::enabled = 0;
     hfh_tb_stage_pkg::clear();
     if (hfh_top_latency_count() < 1000) fail("too few messages measured");
-    if (above > 0 || drops > 0) misses++;
+    if (drops > 0) fail($sformatf("%0d rings: %0d ring drops at 80%% load", rings, drops));
+    if (above > 0)
+      miss("latency", $sformatf(
+           "%0d rings: %0d messages above %0d cycles", rings, above, TargetCycles));
   endtask
 
   initial
@@ -114,9 +116,6 @@ module tb_top_latency;
 
       for (int p = 0; p < Ports; p++) h.check_port(p);
       for (int c = 0; c < Channels; c++) h.check_stats(c);
-      if (trace_faults > 0) fail("the stage monitor could not trace every measured record");
-      if (misses > 0)
-        fail($sformatf("latency above %0d cycles or ring drops at 80%% load", TargetCycles));
       h.finish();
     end
 

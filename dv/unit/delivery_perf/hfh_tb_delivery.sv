@@ -104,6 +104,15 @@ module hfh_tb_delivery #(
     $fatal(1);
   endfunction
 
+  // customer figures measured and missed, named in the last line of a test that has no failure
+  string missed_figures[$];
+
+  function automatic void miss(input string figure, input string message);
+    $display("MISSED %s: cycle %0d: %s", figure, cycle, message);
+    foreach (missed_figures[i]) if (missed_figures[i] == figure) return;
+    missed_figures.push_back(figure);
+  endfunction
+
   host_memory host = new();
 
   // lanes: flits queued by send and driven one per cycle
@@ -554,8 +563,10 @@ module hfh_tb_delivery #(
   endtask
 
   task automatic finish();
+    string line = missed_figures.size() > 0 ? "TEST MISSED" : "TEST PASSED";
     if (host.late_failure != "") fail(host.late_failure);
-    $display("TEST PASSED");
+    foreach (missed_figures[i]) line = {line, " ", missed_figures[i]};
+    $display("%s", line);
     $finish;
   endtask
 

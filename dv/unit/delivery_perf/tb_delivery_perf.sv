@@ -13,9 +13,11 @@ module tb_delivery_perf;
   localparam int LatencyCycles = 30000;
   localparam int Channels = 32;
   localparam real TargetGbps = 131.0;
-  localparam real LinkBytesPerCycle = 51.2;
   localparam real GbpsPerBytePerCycle = 8.0 * 0.32;
-  localparam real OneCycleTurnaround = 64.0 * 256.0 / 321.0;
+
+  // with WRITE_LIMIT at 64 bursts and one cycle of turnaround, 64 bursts of 256 bytes take 321
+  // cycles a turn, 51.04 bytes per cycle or 130.7 Gb/s
+  localparam real LimitedBytesPerCycle = 64.0 * 256.0 / 321.0;
 
   // delivery rows of the latency budget: hfh_fanout 3, hfh_sched 2, hfh_ring to the AW
   // handshake 4, and up to 10 cycles of write slot wait
@@ -27,8 +29,6 @@ module tb_delivery_perf;
   localparam int LoadPerMille = 280;
 
   hfh_tb_delivery #(.CFG(HFH_CFG_FULL)) bench ();
-
-  int misses = 0;
 
   function automatic int ring_of(input int channel, input int rings);
     return (channel / Lanes) % rings;
@@ -120,11 +120,11 @@ module tb_delivery_perf;
              rings, p999, worst, PathBudget + SlotWaitBudget,
              p999 <= PathBudget + SlotWaitBudget ? "PASS" : "MISS");
     $display("latency %0d rings: %0d items dropped", rings, bench.all_drops - start_drops);
-    if (p999 > PathBudget + SlotWaitBudget) misses++;
-    if (bench.all_drops != start_drops) begin
-      $display("latency %0d rings: MISS, items were dropped at 80%% load", rings);
-      misses++;
-    end
+    if (bench.all_drops != start_drops)
+      bench.fail($sformatf("%0d rings: items were dropped at 80%% load", rings));
+    if (p999 > PathBudget + SlotWaitBudget)
+      bench.miss($sformatf("latency-%0d-rings", rings), $sformatf(
+                 "p99.9 %0d cycles above %0d", p999, PathBudget + SlotWaitBudget));
     for (int ring = 0; ring < rings; ring++) bench.check_counts(ring);
   endtask
 
@@ -137,22 +137,27 @@ module tb_delivery_perf;
     bench.watchdog = 400000;
     bench.start(seed);
 
-    // WRITE_LIMIT.BURSTS at 64 for a host that accepts 64 bursts; a slot freed by a
-    // response carries a new burst in the next cycle, so 64 bursts take 321 cycles a turn
+    // WRITE_LIMIT.BURSTS at 64 for a host that accepts 64 bursts
     measure_rate("write rate, WRITE_LIMIT 64 bursts", 64, 64, limited);
     $display(
-        "write rate, WRITE_LIMIT 64 bursts: %0.1f Gb/s against %0.0f Gb/s (%0.1f bytes per cycle), reported",
-        limited * GbpsPerBytePerCycle, TargetGbps, LinkBytesPerCycle);
-    $display(
-        "write rate, WRITE_LIMIT 64 bursts: %0.2f bytes per cycle, %0.2f with a one-cycle turnaround",
-        limited, OneCycleTurnaround);
+        "write rate, WRITE_LIMIT 64 bursts: %0.2f bytes per cycle against %0.2f (%0.1f Gb/s): %s",
+        limited, LimitedBytesPerCycle, LimitedBytesPerCycle * GbpsPerBytePerCycle,
+        limited >= LimitedBytesPerCycle ? "PASS" : "MISS");
+    if (limited < LimitedBytesPerCycle)
+      bench.miss("write-limit-rate", $sformatf(
+                 "%0.2f bytes per cycle, below %0.2f", limited, LimitedBytesPerCycle));
 
     // the host accepts 64 bursts and takes a new AW in the cycle of a response
     measure_rate("write rate, host accepting 64 bursts", 64, 0, accepting);
     $display("write rate, host accepting 64 bursts: %0.1f Gb/s against %0.0f Gb/s: %s",
              accepting * GbpsPerBytePerCycle, TargetGbps,
              accepting * GbpsPerBytePerCycle >= TargetGbps ? "PASS" : "MISS");
-    if (accepting * GbpsPerBytePerCycle < TargetGbps) misses++;
+    if (accepting * GbpsPerBytePerCycle < TargetGbps)
+      bench.fail($sformatf(
+                 "host accepting 64 bursts: %0.1f Gb/s, below %0.0f",
+                 accepting * GbpsPerBytePerCycle,
+                 TargetGbps
+                 ));
 
     // the block's own limits only
     measure_rate("write rate, unconstrained host", 0, 0, unconstrained);
@@ -161,7 +166,6 @@ module tb_delivery_perf;
     measure_latency(16);
 
     $display("%0d items dropped in all", bench.all_drops);
-    if (misses > 0) bench.fail($sformatf("%0d figures missed", misses));
     bench.finish();
   end
 

@@ -49,7 +49,7 @@ The top level hfh is built with every unit and runs end to end: a message travel
 | hfh, reorder buffer and gaps | gap_ab_loss, gap_exhaust, gap_review, gap_drain_report_after_output, top_drain_append, top_drain_pause, top_packet_mode, top_quota_change, top_quota_lower, top_reset_cells | pass |
 | hfh, recovery | top_recovery, recov_retry, recov_snapshot, recov_lanes, recov_session, recov_server_faults, recov_grown_gap_rerequest, recov_late_response_after_reuse, recov_many_outstanding, recov_snapshot_cut_boundary, recov_snapshot_cut_inside, recov_close_reuse, recov_empty_last, recov_lost_bound, top_isolation | top_isolation is listed as known failing, the others pass |
 
-The tests named after a unit or after the block alone (and the delivery_, recov_ and gap_ tests) are written from the specification against the ports, with expected values from the C reference model in dv/ref (ingress, sequencing, fanout and ring writer, and the end-to-end glue of hfh_ref_top.c) or, for the recovery tests, from the publisher history kept by the recovery server model (dv/tb/hfh_tb_recov_pkg.sv). The `_smoke` tests carry a model of their own inside the testbench and check the RTL against its designer's reading of the specification. dv/known_failing.txt gives the reason of each known failing test.
+The tests named after a unit or after the block alone (and the delivery_, recov_ and gap_ tests) are written from the specification against the ports, with expected values from the C reference model in dv/ref (ingress, sequencing, fanout and ring writer, and the end-to-end glue of hfh_ref_top.c) or, for the recovery tests, from the publisher history kept by the recovery server model (dv/tb/hfh_tb_recov_pkg.sv). The `_smoke` tests carry a model of their own inside the testbench and check the RTL against its designer's reading of the specification. dv/known_failing.txt gives the figures that each known failing test misses, with the reason.
 
 The protocol models of sequencing and recovery (dv/model) passed `make model` in an earlier run, with the state counts and run times in doc/protocol.rst, and `make counterexample` found all seven recorded counterexamples. Neither was run again after this tree's changes to the snapshot cut of hfh_seq and hfh_gap and the lost-range confirmation of hfh_recov, so the models do not check them. The seq_ and recov_ tests named after a counterexample replay it at the top level. The documents are doc/interface.rst (ports, registers, record formats), doc/architecture.rst (the units), doc/protocol.rst (the models), doc/verification.rst (the test plan) and doc/design_review.rst (the review table). The register header is include/hfh_regs.h.
 
@@ -64,7 +64,7 @@ make lint test elab
 | target | what it does |
 | --- | --- |
 | lint | Verible format check, then slang with `-Wextra` and Verilator with `-Wall` on rtl/hfh_full.f and rtl/hfh_pnr.f, with warnings as errors (Verilator runs once per top module that slang finds) |
-| test | builds and runs every test under dv/unit and dv/top in parallel |
+| test | builds and runs every test under dv/unit and dv/top in parallel, and fails on any test that does not pass unless dv/known_failing.txt lists it with every figure it missed (see Tests) |
 | elab | Yosys read_slang on each shipped build, failing on a latch, a logic loop, an undriven net or a multiply driven net |
 | format | formats every SystemVerilog file under rtl and dv in place |
 | coverage | merges the line and branch coverage and the cover points that `make test COVERAGE=1` left, reports them by unit and file against the 90% target, names every cover bin never hit, and fails on a miss or on missing data (exclusions with their reasons in dv/coverage_exclusions.txt) |
@@ -88,9 +88,17 @@ Verilator lint waivers are kept in syn/lint_waivers.vlt, each with its reason, a
 
 ## Tests
 
-A unit test is a folder dv/unit/NAME holding `files.f` and a testbench whose top module is `tb_NAME`. The list `files.f` gives one path per line relative to the repository root, RTL first, then testbench files, then any DPI C or C++ files. The test is built by Verilator with `--binary --timing --assert --x-assign unique --x-initial unique` into build/test/NAME and run with `+verilator+seed+1 +verilator+rand+reset+2 +seed=1` (`make test SEED=N` runs another seed). A top-level test is a folder dv/top/NAME holding the test module `tb_NAME`. The top-level tests share one build, tb_top of dv/top/files.f with every test module, because the whole block takes several minutes to build, and each runs as `Vtb_top +test=NAME`. A test passes only when the simulation exits with status 0 and its last line is `TEST PASSED`. The lines that Verilator itself prints, which begin with `- `, are not counted. Every testbench has a cycle watchdog, and a failing check calls `$fatal`.
+A unit test is a folder dv/unit/NAME holding `files.f` and a testbench whose top module is `tb_NAME`. The list `files.f` gives one path per line relative to the repository root, RTL first, then testbench files, then any DPI C or C++ files. The test is built by Verilator with `--binary --timing --assert --x-assign unique --x-initial unique` into build/test/NAME and run with `+verilator+seed+1 +verilator+rand+reset+2 +seed=1` (`make test SEED=N` runs another seed). A top-level test is a folder dv/top/NAME holding the test module `tb_NAME`. The top-level tests share one build, tb_top of dv/top/files.f with every test module, because the whole block takes several minutes to build, and each runs as `Vtb_top +test=NAME`. Every testbench has a cycle watchdog, and a failing check calls `$fatal`. A check of a customer figure that the test measures, such as a latency or a rate, reports a miss by the figure's name and lets the test run on. The result in build/test/NAME/result is taken from the exit status and the last line, without the lines that Verilator itself prints, which begin with `- `.
 
-A test that fails and cannot be fixed at once is listed in dv/known_failing.txt, one test name and its reason per line. It still runs and is reported as known failing, but it does not fail `make test`.
+| result | the test |
+| --- | --- |
+| pass | exited with status 0 and ended with `TEST PASSED` |
+| missed FIGURE... | exited with status 0 and ended with `TEST MISSED` and the names of the figures it missed, so no other check failed |
+| fail | failed a check, hit its watchdog or ended in any other way |
+| no-build | did not build |
+| time-out | ran past the wall-clock limit |
+
+A test that misses a figure and cannot be fixed at once is listed in dv/known_failing.txt as its name, the figures it may miss separated by commas, and the reason. It is reported as known failing and does not fail `make test` when its result is `missed` with listed figures only. Any other result of a listed test fails `make test` as it would for a test that is not listed.
 
 ## Mutants
 
@@ -106,9 +114,9 @@ Features not complete:
 - `make pnr` lays out each unit at the pnr size on its own (see Build and test), because the block at the pnr size has 1,794,217 cells before placement. Only hfh_sched and hfh_rx_parse have been laid out (results below). The x-start check of `make gate` passes on the whole pnr-size netlist, run in Icarus on its cut to the fan-in of the checked outputs (1,259,890 of 1,795,070 cells, compiled in 299 s at 9.0 GB). top_smoke has not run on the netlist, because the Verilator build of the whole netlist passed 8.5 GB in its front end and was stopped, and it is listed as gate-smoke. top_smoke passes from rtl/ at both sizes (make gate-smoke-rtl).
 - make formal proves the hfh_buf cell pool (depth 7), hfh_ring's publish rule (depth 12, which reaches only the first publish after reset, so a ring wrap is out of reach) and hfh_fanout's positions, GAP ranges and whole packets (depth 9), each bounded. hfh_seq has no proof, because a formal top needs its whole neighbourhood and hfh_pkg fixes the sequence width at 64 bits; its delivery order checker runs in seq_order, bound into hfh_seq. The link-write queue proof of hfh_buf fails with a trace: two link writes into one bank in each of eight cycles running overflow the queue of eight, which drains one a cycle, and no rule of the specification bounds how often hfh_gap links into one bank.
 
-Failing tests, listed in dv/known_failing.txt (they run in `make test` and do not fail it):
+Failing tests, listed in dv/known_failing.txt:
 
-- delivery_perf, top_latency and top_isolation: the misses below.
+- delivery_perf (figures latency-16-rings and write-limit-rate), top_latency (latency) and top_isolation (latency and latency-growth): the misses below. They run in `make test` and fail it on anything else.
 - formal-buf-links: the link-write queue overflow above, listed the same way for make formal.
 - gate-smoke: top_smoke on the synthesized netlist, whose Verilator build ran out of the memory allowed to it (above).
 
@@ -116,7 +124,7 @@ Targets not met and open design points:
 
 - Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings). The stage monitor of the test traces every record and puts the tail in hfh_ring's wait for a write slot: the stage from the hfh_sched choice to the AW handshake has p99.9 372 cycles at 16 rings and 317 at 4, while up to 250 of the 256 bursts are outstanding with a mean of 213 at the AW handshake. At 16 rings hfh_seq (p99.9 141) and hfh_sched (p99.9 116) also wait, which follows from the backlog behind the slots. hfh_rx_parse takes 5 to 7 cycles, hfh_frame 4, lane arbitration at most 2 and hfh_fanout 2. In scratch runs of delivery_perf alone, a limit of 512 bursts together with a 64-entry W queue brings the 16-ring delivery path to p99.9 19, while either change alone makes it worse. That needs the tracker and the W queue behind RAM wrappers and a wider WRITE_LIMIT.BURSTS field, which are not built. Traced in delivery_perf at 16 rings, slots are not what records wait for there: about 210 bursts are outstanding on average, the AW channel carries about 0.65 bursts and the W channel 0.87 beats per cycle, and of the cycles that ready rings wait, about 10,200 go to another ring taking the one AW of the cycle, 1,100 to writebacks, 970 to a full W queue and 300 to pacing. A ring's records arrive about 28 cycles apart, so they are seldom packed into one burst. Holding a ring's short burst while an earlier burst of the ring waits for the W channel brought the 16-ring path to p99.9 28 and max 31, with a 32-entry W queue as well to p99.9 28 and max 38, and made delivery_space_credit drop items from its nearly full 4 KiB ring, so it was taken back. After these two attempts the latency target is listed as missed.
 - Isolation: top_isolation grows the p99.9 latency of the unaffected channel and ring pairs from 374 to 386 cycles (12 against 8) with one channel holding a 20,000-message gap and one ring stopped, and its baseline is above 48 cycles. No other pair drops anything. The growth is in the same write slot wait (p99.9 356 without the faults, 365 with them), and every other stage is unchanged.
-- delivery_perf: the delivery path at 16 rings reaches p99.9 30 and max 38 cycles against the 19 of its budget rows (23 and 30 before the free-space publish rule changed, not traced).
+- delivery_perf: the delivery path at 16 rings reaches p99.9 30 and max 38 cycles against the 19 of its budget rows (23 and 30 before the free-space publish rule changed, not traced). With WRITE_LIMIT at 64 bursts the block writes 50.98 bytes per cycle (130.5 Gb/s) against the 51.04 (130.7 Gb/s) that 64 bursts sustain with one cycle of turnaround (architecture specification, Budgets).
 - Timing before placement at 320 MHz (make synth-unit): hfh_regs meets it at +650 ps at full size. hfh_gap missed by 972 ps on this tree before its drain hold was registered (from subscription_i to the drain pick, 62 levels), and hfh_fanout by 638 ps before its lane chose the contiguity channel from the sweep register (from a lane's decide_sop_q to the queue's counts), and neither was timed after the change. Two input-to-output paths of hfh_gap cannot meet the even port split of syn/constraints.sdc, which leaves about 5 ps to logic between an input and an output: gap_cmd_i to gap_cmd_ready_o (-288 ps, 5 levels) and cell_link_i to cell_read_cell_o (-144 ps, 4 levels). hfh_seq (-2,328 ps in its classify stage when last timed, with a plan in doc/architecture.rst to split it into two stages with forwarding for back-to-back events of one channel, not built) and hfh_buf at the pnr size (-1,638 ps on the same-cycle quota answer and -936 ps inside) were not timed again, and neither were hfh_recov (+345 ps before its credit and RAM changes), hfh_sched (+1 ps), hfh_rx_parse and hfh_frame. hfh_ring meets it at the pnr size (+208 ps), and hfh_sched meets it after layout (below). The registered quota exchange between hfh_seq and hfh_buf is not built.
 - Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50): hfh_sched is routed with no DRC violation and positive setup and hold slack at both corners. hfh_rx_parse is routed with no DRC violation and positive hold slack, and misses setup by 59 ps at WC and 27 ps at BC on rst_ni to s_tready_o, an input-to-output path of two buffers, because s_tready_o is gated by rst_ni directly and the even port split of syn/constraints.sdc leaves 5 ps between an input and an output. Driving s_tready_o from a flop cleared by the reset would remove the path, and is not built. The other eight units were not laid out in this second attempt (hfh_ring was still being laid out when this tree was closed), so make pnr as a whole is listed as missed.
 - Whole-block synthesis: `make synth` at full size has not finished in four attempts. The furthest, on this tree's predecessor, reached the optimization loop of the fine synthesis (synth -run fine:, after the large modules were kept as their own netlist modules) in 156 minutes at 6.7 GB, and was stopped to free the machine for the CI run. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes. At the pnr size the whole block synthesized in 82 minutes at 4.1 GB (make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f): 1,794,217 cells, 853 of them RAM macros, 426,062 um2. Its timing before placement fails by up to 150 ns, on paths from the reset synchronizer and from m_axi_i, whose nets drive tens of thousands of pins without the buffering that placement adds, so that figure says nothing of the logic depth. 96,737 endpoints fail.
@@ -147,7 +155,7 @@ Every figure below is from seed 1 unless it says otherwise.
 | isolation, one channel with a 20,000-message gap and one ring stopped | no drop elsewhere, 99.9th-percentile latency grows by at most 8 cycles | missed: no drop elsewhere, p99.9 of the other pairs 374 cycles without the fault and 386 with it (12 cycles), 50,400 records each at about 58% load (top_isolation) | test |
 | recovery, 1% independent packet loss per line | every message exactly once, in order, no gap record | met: 100,000 messages over 32 channels, 213 packets lost on line A and 231 on line B, 57 requests, 0 timeouts, 286 messages recovered, every message delivered once and in order, no GAP record (top_recovery) | test |
 | recovery of many gaps at once, 32 channels losing one packet on both lines, 3 us responses | at least 16 requests outstanding | met: 32 requests, 32 outstanding at the peak, no timeout, every message once and in order, no GAP record (recov_many_outstanding) | test |
-| sustained write rate, 64 outstanding four-beat bursts at 1 us write latency | 131 Gb/s (51.2 bytes per cycle) | met: 51.17 bytes per cycle (131.0 Gb/s) with the host accepting 64 bursts; 50.98 with WRITE_LIMIT at 64 bursts; 60.23 bytes per cycle (154.2 Gb/s) with no limit but the block's own (delivery_perf) | test |
+| sustained write rate, 64 outstanding four-beat bursts at 1 us write latency | 131 Gb/s (51.2 bytes per cycle) with the host accepting 64 bursts; 130.7 Gb/s (51.04 bytes per cycle) with WRITE_LIMIT at 64 bursts, which allows one cycle of turnaround | met with the host accepting 64 bursts: 51.17 bytes per cycle (131.0 Gb/s); missed with WRITE_LIMIT at 64 bursts: 50.98 bytes per cycle (130.5 Gb/s); 60.23 bytes per cycle (154.2 Gb/s) with no limit but the block's own (delivery_perf) | test |
 | delivery path latency, lane input to AW handshake, 80% load of 48-byte records | 19 cycles of budget rows plus queueing | p50 7, p99.9 13, max 15 over 4 rings; missed at 16 rings: p50 7, p99.9 30, max 38 (delivery_perf) | test |
 | drain rate of a long held run while its port pair carries 24-byte messages | no figure set | 0.630 items per cycle (gap_review) | test |
 | overload, four rings of one hot channel with WRITE_LIMIT at 64 bursts | load shed at delivery, no sequencing loss | 31.36 record bytes per cycle, every drop named by a delivery GAP record (top_overload) | test |
