@@ -209,8 +209,8 @@ coverage:
 	    echo "coverage: $$test has no result, so make test must run first" >&2; missing=1; \
 	  elif [ -f $(BUILD)/test/$$test/coverage.dat ]; then \
 	    data="$$data $(BUILD)/test/$$test/coverage.dat"; \
-	  elif [ "$$(cat $(BUILD)/test/$$test/result)" = pass ]; then \
-	    echo "coverage: $$test passed but left no coverage data" >&2; missing=1; \
+	  elif [[ "$$(cat $(BUILD)/test/$$test/result)" =~ ^(pass|missed) ]]; then \
+	    echo "coverage: $$test ran to its end but left no coverage data" >&2; missing=1; \
 	  else \
 	    echo "$$test $$(cat $(BUILD)/test/$$test/result)"; \
 	  fi; \
@@ -218,7 +218,8 @@ coverage:
 	[ $$missing -eq 0 ]; \
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $$data
 	@perl dv/cover/report.pl --data $(BUILD)/coverage/merged.dat \
-	  --exclusions dv/coverage_exclusions.txt --without $(BUILD)/coverage/without_data.txt \
+	  --exclusions dv/coverage_exclusions.txt --unhit dv/cover/unhit_bins.txt \
+	  --without $(BUILD)/coverage/without_data.txt \
 	  --target 90 $(COVER_SOURCES) | tee $(BUILD)/coverage/report.txt
 
 # mutants

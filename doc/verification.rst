@@ -733,15 +733,19 @@ Coverage
 make test COVERAGE=1, as CI runs it, builds every test with Verilator line coverage and the
 covergroups of dv/cover, and each passing run writes coverage.dat into its test folder. make coverage merges these files with
 verilator_coverage and reports the lines and branches of rtl/ by unit and by file, and every cover
-bin that no test hit. The target is 90% of the lines and 90% of the branches of rtl/ from all tests
-together, and every cover bin hit. make coverage fails when either figure is below it, when a bin
-is never hit, when a passing test left no data, or when a line of the data cannot be parsed.
+bin that no test hit by its full name. The target is 90% of the lines and 90% of the branches of
+rtl/ from all tests together, and every cover bin hit. make coverage fails when either figure is
+below it, when a bin is never hit and not listed in dv/cover/unhit_bins.txt, when a test that ran
+to its end left no data, or when a line of the data cannot be parsed. The list gives each bin known
+to stay unhit with its reason, and a listed bin that is hit or missing from the data also fails, so
+the list follows the tests.
 
 A line counts once however many instances of its module exist, and it is hit when any instance hit
 it. A branch is one arm of an if, a case item or one side of a conditional operator, as Verilator
 records them, and it is hit likewise. Testbench files and the checker modules of dv/cover are not
-instrumented. A run that ends in $fatal writes no coverage data, so a known failing test adds
-nothing and the report names it.
+instrumented. A run that ends in $fatal writes no coverage data, so a failed test adds nothing
+and the report names it. A test that ends with missed figures ends with $finish and adds its
+data.
 
 Every exclusion is listed with its reason in dv/coverage_exclusions.txt, either as a range of lines
 of one file or as one cover bin. An exclusion that matches nothing fails make coverage, so the list

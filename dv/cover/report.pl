@@ -3,10 +3,11 @@ use strict;
 use warnings;
 use Getopt::Long;
 
-my ($data, $exclusions, $without, $target) = ('', '', '', 90);
+my ($data, $exclusions, $unhit_list, $without, $target) = ('', '', '', '', 90);
 GetOptions(
   'data=s'       => \$data,
   'exclusions=s' => \$exclusions,
+  'unhit=s'      => \$unhit_list,
   'without=s'    => \$without,
   'target=f'     => \$target,
 ) or die "coverage: bad option\n";
@@ -56,6 +57,22 @@ while (<$ex>) {
   }
 }
 close $ex;
+
+# cover bins known to stay unhit, each with its reason
+my %known_unhit;
+if ($unhit_list) {
+  open my $list, '<', $unhit_list or die "coverage: cannot read $unhit_list\n";
+  while (<$list>) {
+    chomp;
+    next if /^\s*(#|$)/;
+    if (/^(\S+)\s+(\S.*)$/) {
+      $known_unhit{$1} = $2;
+    } else {
+      fail("$unhit_list line $.: a cover bin without a reason");
+    }
+  }
+  close $list;
+}
 
 sub excluded_line {
   my ($file, $line) = @_;
@@ -193,21 +210,33 @@ for my $source (@cover_sources) {
   }
   close $sv;
 }
-my @unhit;
+my (@unhit, @known);
 for my $bin (sort keys %bin_hits) {
   $bin_rules{$bin}{used} = 1 if $bin_rules{$bin};
   next if $bin_hits{$bin} > 0 || $bin_rules{$bin};
-  push @unhit, $bin;
+  if (exists $known_unhit{$bin}) {
+    push @known, $bin;
+  } else {
+    push @unhit, $bin;
+  }
 }
 my $bins = keys %bin_hits;
-printf "\ncover points: %d bins in %d covergroups, %d never hit\n", $bins,
-  scalar(keys %groups_seen), scalar @unhit;
+printf "\ncover points: %d bins in %d covergroups, %d never hit, %d of them listed in %s\n", $bins,
+  scalar(keys %groups_seen), @unhit + @known, scalar @known, $unhit_list || 'no list';
 print "  never hit: $_\n" for @unhit;
+print "  never hit, listed: $_\n" for @known;
+for my $bin (sort keys %known_unhit) {
+  if (!exists $bin_hits{$bin}) {
+    fail("listed unhit bin $bin is in no coverage data");
+  } elsif ($bin_hits{$bin} > 0) {
+    fail("listed unhit bin $bin was hit, so its line must go");
+  }
+}
 for my $group (sort keys %groups_declared) {
   fail("covergroup $group of $groups_declared{$group} is in no coverage data")
     unless $groups_seen{$group};
 }
-fail(scalar(@unhit) . ' cover bins were never hit') if @unhit;
+fail(scalar(@unhit) . ' cover bins were never hit and are not listed') if @unhit;
 
 # every exclusion must still match, so the list stays true to the design
 my $excluded_lines = grep { $_->{used} } @line_rules;

@@ -55,7 +55,7 @@ The protocol models of sequencing and recovery (dv/model) passed `make model` in
 
 ## Build and test
 
-CI runs `.ci/run`, which installs the system packages and runs the targets below: lint, elab and `make test COVERAGE=1` side by side, with the mutant copies built beside them at a lower priority, then coverage, formal and mutants. A target listed in dv/known_shortfalls.txt with its reason still runs and prints its report, and its failure is reported as a known shortfall instead of failing CI. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and Verible must be on PATH.
+CI runs `.ci/run`, which installs the system packages and runs the targets below: lint, elab and `make test COVERAGE=1` side by side, with the mutant copies built beside them at a lower priority, then coverage, formal and mutants. A target that fails fails CI. Known misses are excused only inside their own targets, where make test and make formal read dv/known_failing.txt and make coverage reads dv/cover/unhit_bins.txt. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and Verible must be on PATH.
 
 ```
 make lint test elab
@@ -67,7 +67,7 @@ make lint test elab
 | test | builds and runs every test under dv/unit and dv/top in parallel, and fails on any test that does not pass unless dv/known_failing.txt lists it with every figure it missed (see Tests) |
 | elab | Yosys read_slang on each shipped build, failing on a latch, a logic loop, an undriven net or a multiply driven net |
 | format | formats every SystemVerilog file under rtl and dv in place |
-| coverage | merges the line and branch coverage and the cover points that `make test COVERAGE=1` left, reports them by unit and file against the 90% target, names every cover bin never hit, and fails on a miss or on missing data (exclusions with their reasons in dv/coverage_exclusions.txt) |
+| coverage | merges the line and branch coverage and the cover points that `make test COVERAGE=1` left, reports them by unit and file against the 90% target and names every cover bin never hit. It fails on line or branch coverage below the target, on a bin never hit that dv/cover/unhit_bins.txt does not list with its reason, on a test that ran to its end and left no data, and on an unparsed line (exclusions with their reasons in dv/coverage_exclusions.txt) |
 | formal | runs the SymbiYosys proofs of dv/formal two at a time and fails on any proof that does not pass, including a time-out or an undecided one, unless dv/known_failing.txt lists it as formal-FILE-TASK with its reason |
 | mutants | runs every row of the mutant table |
 | mutants-ci | runs the rows of the units listed in dv/mutants/units_ready.txt |
@@ -164,7 +164,7 @@ Every figure below is from seed 1 unless it says otherwise.
 | protocol models | every state explored, no error, within 300 s each | recovery 638,757 states in 134 s, pipeline 631,135 states in 275 s, on a loaded machine, in an earlier run on a tree before this one's sequencing and recovery changes (not run again) | model |
 | formal proofs | every proof passes, bounded ones with their depth | missed: hfh_buf cell pool at 8 cells, 2 banks and 2 channels bounded at depth 7, hfh_ring publish rule at 1 data ring and 8 write slots bounded at depth 12, hfh_fanout positions, GAP ranges and whole packets at 2 channels and 2 rings bounded at depth 9, each passed (11 s, 52 s and 29 s in the last CI run); the hfh_buf link-write queue proof fails with an overflow trace at step 11 of 12 (listed as formal-buf-links); hfh_seq has no proof, and its delivery order checker runs in simulation in seq_order, which passes | formal |
 | mutants killed | 30 of 30, at most two waived | 34 rows for 10 units, all run by make mutants in CI: 30 drawn, M32 placed by hand on the forwarding compare of hfh_regs_stats, and M33 to M35 placed by hand to bring back the hfh_sched rows M07 to M09 of the earlier grant-based hfh_sched, whose lines are gone, with the same faults on the lines of today's hfh_sched that do those jobs; 27 killed (M33 and M35 by sched, M24 now by seq_judge), 5 proved equivalent on the current RTL by Yosys equiv_make, equiv_simple and equiv_induct, each proof run by make mutants with its row (M10, M15, M19, M30, M34), and 2 waived with their reasons (M06 argued from the code, M16 proved by a Yosys SAT miter that masks the append fields of hfh_gap_place while append_valid_o is low, which no specification declares); 0 survivors without cover | mutants |
-| line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.0% of lines and 97.0% of branches of rtl/ over every passing test, unit and top; 32 of 138 cover bins never hit, listed as a known shortfall | coverage |
+| line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.0% of lines and 97.0% of branches of rtl/ over every passing test, unit and top; 32 of 138 cover bins never hit in the last CI run, each listed with its reason in dv/cover/unhit_bins.txt | coverage |
 | timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree's predecessor; hfh_ring +208 ps at the pnr size; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
 | whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues). At the pnr size the block synthesized in 82 minutes at 4.1 GB with 1,794,217 cells, and its timing before placement fails by up to 150 ns on unbuffered reset and input nets | synth, synth-unit |
 | reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed: hfh_sched met it with 20,750 cells, 2,327 um2, every net routed, 0 DRC violations, setup +177 ps and hold +68 ps at WC, setup +958 ps and hold +31 ps at BC. hfh_rx_parse missed: 23,600 cells and 4 macros, 3,928 um2, every net routed, 0 DRC violations, hold +56 ps at WC and +15 ps at BC, setup -59 ps at WC and -27 ps at BC on its one input-to-output path, rst_ni to s_tready_o through two buffers, which the even port split of syn/constraints.sdc leaves 5 ps for (its best register path has +793 ps at WC). The other eight units were not laid out | pnr-unit |
