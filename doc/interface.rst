@@ -456,14 +456,34 @@ messages. Its later messages that would be provisional are refused and counted
 in REFUSED, and their positions stay open. The same holds for the rest of a
 packet after one of its provisional messages was refused by the buffer quota.
 
+A position is held provisionally by one line at a time. A message of port 0 or
+port 1 that would be provisional, and whose packet has no provisional or refused
+message yet, is a duplicate when the other port of its lane holds an open
+provisional run of the same channel and session id that contains its position.
+In packet sequencing the run contains every message of its packet. The message
+is dropped and counted in DUP_A or DUP_B, takes no cells, and its packet stays
+without a provisional message, so the port's next message of the packet is
+judged by this rule again. A message that continues a packet of its own port
+that already has provisional messages is provisional as above, also when the
+other port's run contains its position. When the other port's packet is aborted,
+the positions that its run held stay open like the rest of that packet, and the
+copies dropped by this rule are not restored, so those positions are taken from
+a later packet of either line or recovered. A packet whose last message is
+dropped by this rule has closed nothing, so in a session change it does not
+count as a packet of the new id from its line. Line R messages are judged
+without this rule.
+
 As a consequence, when one line's packet holds positions above H, a copy of
 those positions from the other line that reaches E first is delivered first,
 even if it arrived later.
 
 The first packet of an unsynchronized channel synchronizes it when it closes
-without error. E and H are set to the position of its first message, or of the
-heartbeat, the epoch is raised by one, a SESSION record is delivered, and then
-the packet's messages are judged.
+without error. E and H are set to the position of the packet's message 0 as its
+header gives it (the packet number in packet sequencing), or of the heartbeat,
+also when the packet's first provisional message lies above it. The epoch is
+raised by one, a SESSION record is delivered, and then the packet's
+provisional messages are judged, so a packet whose provisional messages begin at
+*p* above E opens the gap [E, *p*).
 
 Gaps
 ~~~~
