@@ -420,7 +420,9 @@ waits only for the drain. The DRAINED report carries the index of the message it
 
 A packet inside a gap is held from its message 0 as a provisional run and commits into the gap when
 it closes, except that a one-message packet is held at once. A message inside a gap with an index
-above 0 that continues no run is refused. A line R packet inside a gap and away from E is held in the
+above 0 that continues no run is refused, and so is a port's message above H with an index above 0
+that continues no run, which follows when the other port's run held the start of its packet and was
+discarded. A line R packet inside a gap and away from E is held in the
 same way, in a provisional run of the recovery input that hfh_gap keeps beside the two port runs, and
 it commits into the gap at its close, so a recovered packet is delivered whole. Its message 0 starts
 the run and the message with last_in_packet set closes it (`Packet close`_). A heartbeat at E is

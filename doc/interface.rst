@@ -622,6 +622,12 @@ delivers its messages from the next expected index.
 Every record of the channel that sequencing releases carries the
 packet-sequencing flag, and message records carry their index.
 
+A packet at or above H is provisional from its message 0. A message of such a
+packet whose index is above 0 and whose packet holds no provisional message of
+its port is refused and counted in REFUSED, so the packet stays missing. This
+happens, for example, when the other line's run held the start of the packet
+(see `Provisional messages`_) and was then aborted or refused by the quota.
+
 Reorder buffer
 ~~~~~~~~~~~~~~
 
