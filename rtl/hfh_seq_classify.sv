@@ -17,6 +17,7 @@ module hfh_seq_classify
     input  logic                      [    TickW-1:0] tick_count_i,
     input  logic                                      other_down_i,
     input  hfh_seq_pkg::run_t                         run_i,
+    input  hfh_seq_pkg::run_t                         other_run_i,
     input  logic                      [    TimeW-1:0] time_i,
     // profile, timeout, retries, reserve and cap are read by other units
     /* verilator lint_off UNUSEDSIGNAL */
@@ -188,6 +189,7 @@ module hfh_seq_classify
       .judged_state_i(cs),
       .settings_i    (settings_i),
       .run_i         (run_i),
+      .other_run_i   (other_run_i),
       .mask_i        (mask_i),
       .packet_mode_i (packet_mode_i),
       .other_down_i  (other_down_i),
@@ -415,7 +417,7 @@ module hfh_seq_classify
         out.job.item.length        = LengthW'(8);
       end else begin
         out.job.item.kind = KIND_SESSION;
-        out.job.item.position = (event_i.kind == EV_CLOSE) ? run_i.first
+        out.job.item.position = (event_i.kind == EV_CLOSE) ? judged.sync_first
             : (event_i.kind == EV_KICK) ? first_sequence_i & mask_i : message.position & mask_i;
         out.job.item.position_last = out.job.item.position;
         out.job.item.length = LengthW'(10);

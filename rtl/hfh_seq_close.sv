@@ -60,6 +60,22 @@ module hfh_seq_close
       // the channel was flushed while a heartbeat of a new id waited
       out.run    = '0;
       out.run_done = 1'b1;
+    end else if ((run_i.sync || run_i.fresh) && !st.synced && judged.sync_first != run_i.first) begin
+      // The other port's run held the packet's first messages. The channel synchronizes at
+      // message 0, and the next close event places the run above H.
+      out.state.carried        = 2'b01 << (run_i.line == LINE_B);
+      out.state.synced         = 1'b1;
+      out.state.session        = run_i.session;
+      out.state.epoch          = st.epoch + 8'd1;
+      out.state.expected       = judged.sync_first;
+      out.state.high           = judged.sync_first;
+      out.state.index          = '0;
+      out.state.heartbeat_done = 1'b0;
+      out.state.draining       = 1'b0;
+      out.state.gaps           = '0;
+      out.job_valid            = 1'b1;
+      out.emits_item           = 1'b1;
+      out.reinject_valid       = 1'b1;
     end else if ((run_i.sync || run_i.fresh) && !st.synced) begin
       // first packet of the channel: SESSION, then the whole run drains
       out.state.carried        = 2'b01 << (run_i.line == LINE_B);

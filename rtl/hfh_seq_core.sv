@@ -101,6 +101,7 @@ module hfh_seq_core
   // provisional runs of the two ports and, in packet sequencing, of the recovery input
   run_t                             run_q              [ NumSources];
   logic             [          1:0] run_c;
+  logic             [          1:0] other_c;
 
   // classify outputs
   chan_state_t                      next_state;
@@ -223,6 +224,7 @@ module hfh_seq_core
   assign port_event = event_c_q.source != SourceRecovery && event_c_q.source != SourceLane;
   assign run_event = event_c_q.source != SourceLane;
   assign run_c = event_c_q.source == SourceRecovery ? 2'd2 : {1'b0, event_c_q.source[0]};
+  assign other_c = {1'b0, !event_c_q.source[0]};
   assign other_down = !line_up_i[channel_c[ChannelAddrW-1:0]][!(event_c_q.kind == EV_CLOSE
       ? run_q[run_c].line == LINE_B : event_c_q.message.line == LINE_B)];
 
@@ -239,6 +241,7 @@ module hfh_seq_core
       .tick_count_i    (tick_count_q),
       .other_down_i    (other_down),
       .run_i           (run_q[run_c]),
+      .other_run_i     (run_q[other_c]),
       .time_i          (time_i),
       .channel_cfg_i   (channel_cfg_i[channel_c[ChannelAddrW-1:0]]),
       .quota_grant_i   (quota_grant_i),
@@ -421,6 +424,17 @@ module hfh_seq_core
       valid_c_q && port_event && event_c_q.kind == EV_MESSAGE
       && run_q[run_c].open && !event_c_q.message.first_in_packet
       |-> run_q[run_c].channel == channel_c);
+
+  // a port's run never opens at a position that the other port's run holds
+  run_opens_apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_c_q && port_event && event_c_q.kind == EV_MESSAGE && run_write && next_run.open
+      && !next_run.heartbeat && next_run.count == RunCountW'(1) && !run_q[run_c].open
+      && run_q[other_c].open && run_q[other_c].count != '0
+      && run_q[other_c].channel == channel_c && run_q[other_c].session == next_run.session
+      |-> (packet_mode_c_q ? next_run.first != run_q[other_c].first
+      : ((next_run.first - run_q[other_c].first) & mask_c_q)
+      >= PositionW'(run_q[other_c].count)));
 
   // the recovery input keeps a run only in packet sequencing
   recovery_run_packet_mode_a :

@@ -16,6 +16,8 @@ module hfh_seq_judge
     input  hfh_seq_pkg::chan_state_t                 judged_state_i,
     input  hfh_seq_pkg::settings_t                   settings_i,
     input  hfh_seq_pkg::run_t                        run_i,
+    // the provisional run of the lane's other port
+    input  hfh_seq_pkg::run_t                        other_run_i,
     input  logic                     [PositionW-1:0] mask_i,
     input  logic                                     packet_mode_i,
     input  logic                                     other_down_i,
@@ -49,6 +51,7 @@ module hfh_seq_judge
   logic                           run_follows;
   logic                           run_drop;
   logic                           recovery_dup;
+  logic                           other_holds;
   packet_action_e                 packet_action;
   packet_action_e                 judge;
   logic                           packet_step;
@@ -58,6 +61,7 @@ module hfh_seq_judge
   logic           [RunCountW-1:0] close_left;
   logic           [RunCountW-1:0] close_below;
   logic           [PositionW-1:0] close_after;
+  logic           [PositionW-1:0] sync_first;
 
   assign st = state_i;
   assign cs = judged_state_i;
@@ -112,6 +116,16 @@ module hfh_seq_judge
         && message.index == run_i.index + IndexW'(run_i.count)
       : message.position == ((run_i.first + PositionW'(run_i.count)) & mask_i);
 
+  // A port's message that would open a run or be held at the tail is a duplicate while the other
+  // port's open run holds its position, so both lines never take cells for one position. The
+  // port's own run keeps taking its packet, because a skipped position would refuse the rest.
+  assign other_holds = is_port && !run_active && message.kind == KIND_MESSAGE
+      && other_run_i.open && other_run_i.count != '0 && other_run_i.channel == event_i.channel
+      && other_run_i.session == message.session
+      && (packet_mode_i ? (message.position & mask_i) == other_run_i.first
+        : ((message.position - other_run_i.first) & mask_i) < PositionW'(other_run_i.count))
+      && (!st.synced || fresh_id || (message.session == st.session && region == REGION_ABOVE));
+
   assign recovery_dup = message.line == LINE_R && (!(region inside {REGION_AT_E, REGION_BOTTOM,
       REGION_JOIN, REGION_TOP, REGION_SPLIT}) || (region == REGION_AT_E && off_high == '0));
 
@@ -130,7 +144,10 @@ module hfh_seq_judge
         packet_action = message.index != '0 ? PACKET_REFUSE
             : message.last_in_packet ? PACKET_PIECE : PACKET_RUN;
       end
-      REGION_ABOVE: packet_action = message.last_in_packet ? PACKET_PIECE : PACKET_RUN;
+      REGION_ABOVE: begin
+        packet_action = message.index != '0 ? PACKET_REFUSE
+            : message.last_in_packet ? PACKET_PIECE : PACKET_RUN;
+      end
       default: packet_action = PACKET_DUP;
     endcase
     // the discard of a dropped run follows the event's hold, so no new run can start here
@@ -151,6 +168,9 @@ module hfh_seq_judge
   assign close_left = run_i.count - run_i.cursor;
   assign close_after = packet_mode_i ? (run_i.first + One) & mask_i
       : (run_i.first + PositionW'(run_i.count)) & mask_i;
+  // a first packet synchronizes at its message 0, also when its run starts later
+  assign sync_first = packet_mode_i ? run_i.first : (run_i.first - PositionW'(run_i.index)) & mask_i;
+
   always_comb begin
     close_below = close_left;
     if (cs.index - close_index < IndexW'(close_left)) begin
@@ -182,6 +202,8 @@ module hfh_seq_judge
         && !message.aborted && message.kind == KIND_MESSAGE) begin
       if (run_continues) begin
         hold_wanted = !run_i.refusing && run_i.count < RunCountW'(ProvisionalDepth) && run_next;
+      end else if (other_holds) begin
+        hold_wanted = 1'b0;
       end else if (!st.synced || fresh_id) begin
         hold_wanted = message.line != LINE_R;
       end else if (message.session != st.session) begin
@@ -216,6 +238,7 @@ module hfh_seq_judge
     judge_o.run_next      = run_next;
     judge_o.run_drop      = run_drop;
     judge_o.recovery_dup  = recovery_dup;
+    judge_o.other_holds   = other_holds;
     judge_o.packet_step   = packet_step;
     judge_o.gap_counted   = gap_counted;
     judge_o.action        = judge;
@@ -224,6 +247,7 @@ module hfh_seq_judge
     judge_o.close_left    = close_left;
     judge_o.close_below   = close_below;
     judge_o.close_after   = close_after;
+    judge_o.sync_first    = sync_first;
   end
 
 `ifndef SYNTHESIS

@@ -199,6 +199,8 @@ module hfh_seq_message
           out.run = '0;
         end
       end
+    end else if (judged.other_holds) begin
+      dup = 1'b1;
     end else if ((!st.synced || judged.fresh_id) && message.line != LINE_R) begin
       // the first packet of an unsynchronized channel, or of a new session, is provisional
       // as a whole

@@ -247,6 +247,7 @@ package hfh_seq_pkg;
     logic                          run_next;
     logic                          run_drop;
     logic                          recovery_dup;
+    logic                          other_holds;
     logic                          packet_step;
     logic                          gap_counted;
     packet_action_e                action;
@@ -255,6 +256,7 @@ package hfh_seq_pkg;
     logic [RunCountW-1:0]          close_left;
     logic [RunCountW-1:0]          close_below;
     logic [hfh_pkg::PositionW-1:0] close_after;
+    logic [hfh_pkg::PositionW-1:0] sync_first;
   } judge_t;
 
   // everything an event changes and sends
