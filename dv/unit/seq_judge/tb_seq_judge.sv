@@ -382,6 +382,59 @@ module tb_seq_judge #(
     bench.run_phase();
   endtask
 
+  // Both lines carry the same three packets of six one-cell messages in the same cycles, and the
+  // channel has eight cells. Line A's run holds each packet, and every copy from line B is a
+  // duplicate, so nothing is refused although two packets need more than eight cells.
+  task automatic case_both_lines_provisional();
+    localparam int Ch = 40;
+    longint tag_a;
+    if (bench.skipped("both lines provisional")) return;
+    $display("case both lines provisional");
+    bench.own_channel[Ch] = 1'b1;
+    bench.commit(Ch, 1'b1, 0, RefAb, RefNone, 40, 0, 8, 0);
+    expect_item(Ch, RefSession, 3, 1);
+    for (int p = 0; p < 3; p++) begin
+      bench.begin_phase();
+      tag_a = bench.next_tag;
+      void'(send(0, 0, Ch, LineA, 1 + 6 * p, 6));
+      void'(send(0, 1, Ch, LineB, 1 + 6 * p, 6));
+      for (int k = 0; k < 6; k++) expect_item(Ch, RefMessage, LineA, 1 + 6 * p + k, k, tag_a + k);
+      bench.run_phase();
+    end
+
+    bench.own_counters[Ch][RefMessages] = 18;
+    bench.own_counters[Ch][RefDupB] = 18;
+  endtask
+
+  // Line B's copy of the first packet of a channel starts later with shorter messages and takes
+  // the lead at position 4. Line B's copies of positions 1 to 3 are duplicates of line A's run,
+  // and line B's run from position 4 closes first. It synchronizes the channel at position 1,
+  // the position of the packet's message 0, and opens the gap [1, 3], which line A's close
+  // fills. Line A's copies of positions 4 to 6 are duplicates.
+  task automatic case_lead_change();
+    localparam int Ch = 41;
+    longint tag_a;
+    longint tag_b;
+    if (bench.skipped("lead change")) return;
+    $display("case lead change inside a first packet");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 0, RefAb, 40);
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 6, 40));
+    tag_b = bench.next_tag;
+    void'(send(3, 1, Ch, LineB, 1, 6, 24));
+    expect_item(Ch, RefSession, 3, 1);
+    for (int k = 0; k < 3; k++) expect_item(Ch, RefMessage, LineA, 1 + k, k, tag_a + k);
+    for (int k = 3; k < 6; k++) expect_item(Ch, RefMessage, LineB, 1 + k, k, tag_b + k);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 6;
+    bench.own_counters[Ch][RefDupA] = 3;
+    bench.own_counters[Ch][RefDupB] = 3;
+    bench.own_counters[Ch][RefGaps] = 1;
+  endtask
+
   // Packet sequencing, message 0 of packet 4 joins the drain list of packet 3, and the rest of
   // packet 4 is lost on both lines. The gap that packet 5 opens over packet 4 expires with
   // recovery mode NONE once the drain has run empty, so packet 4 is reported lost and packet 5
@@ -626,6 +679,8 @@ module tb_seq_judge #(
     case_snapshot_cut();
     case_gap_close_part();
     case_lost_part();
+    case_both_lines_provisional();
+    case_lead_change();
     bench.check_all();
 
     bench.beat_stall_percent = 10;
