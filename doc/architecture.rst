@@ -407,12 +407,14 @@ by index from the expected message on. A message that continues its port's provi
 exception (`Packet close`_). A line R message of packet E is compared with the expected index in the
 same way while a gap covers E, so a server that resends a partly delivered packet from message 0
 delivers only the messages from the expected index on. The head gap keeps covering E while packet
-E is partly delivered. A gap that opens at E in that time, for a run or a heartbeat at E + 1, is not
-counted in GAPS, but its window starts as for any gap, so the wait for the rest of packet E is
-bounded. When the head gap is lost while packet E is partly delivered, because its window expires in
-recovery mode NONE or its recovery ends in loss, the rest of packet E is lost with it. The GAP item
-names the gap's range from E, E moves past the gap with the index back at 0, and the run behind the
-gap drains. Later messages of packet E are then duplicates, and so is the close of a port's run of
+E is partly delivered. Without a gap, H stays at E while packet E is partly delivered, so a run or a
+heartbeat above E opens [E, s - 1] as it would above H, and an aborted descriptor of packet E of
+the current session, from any source, opens [E, E] and sets H to E + 1 in its own event
+(`Packet close`_). A gap that covers only packet E in that time is not counted in GAPS, but its
+window starts as for any gap, so the wait for the rest of packet E is bounded. When the head gap
+is lost while packet E is partly delivered, because its window expires in recovery mode NONE or
+its recovery ends in loss, the rest of packet E is lost with it. The GAP item names the gap's range
+from E, E moves past the gap with the index back at 0, and the run behind the gap drains. Later messages of packet E are then duplicates, and so is the close of a port's run of
 packet E. While messages of packet E wait on the drain list, the draining flag clears once the
 DRAINED report shows that the last message of packet E taken so far has been placed, so the loss
 waits only for the drain. The DRAINED report carries the index of the message it names for this.
@@ -484,7 +486,11 @@ arbiter keeps a queue of six such counts per port and stops taking the port's de
 follow-up closes only while two counts wait, so a close of a long run does not hold its port back
 while its duplicates are counted. An aborted
 descriptor discards the source's provisional run with its effects (GAP_DISCARD), and a packet cut
-before its first descriptor leaves nothing to undo. Opening [H, p) right above a tail gap that ends
+before its first descriptor leaves nothing to undo. In packet sequencing an aborted descriptor of
+packet E of the current session also opens [E, E] when packet E is partly delivered and no gap
+covers it (H = E), with GAP_TIMER_START in the same event, or as requested or lost at once where the
+window is skipped (`Gaps and windows`_). Without it the rest of packet E would wait for the next
+packet or heartbeat of the channel. Opening [H, p) right above a tail gap that ends
 at H - 1 extends that gap instead of taking a slot, unless the tail gap is lost, and an opening that
 needs a fifth slot refuses the piece.
 

@@ -471,7 +471,8 @@ Gaps
 A channel has at most four open gaps. A message that would need a fifth gap is
 dropped, counted in REFUSED, and its position stays uncovered above H, so a
 later message or heartbeat opens a gap over it. Every gap opened above H
-increments GAPS. Splitting a gap does not.
+increments GAPS, except a gap over a partly delivered packet alone (see
+`Packet sequencing`_). Splitting a gap does not.
 
 A gap has a window of ``gap_window`` ticks, started when it opens, for the other
 line to fill it. In ``AB`` mode a gap opened while the other line is down skips
@@ -599,6 +600,23 @@ is then completed by index from the next expected message. The exception is a
 message that continues a provisional packet of its line. That packet stays
 provisional when the other line delivers part of it meanwhile, and its close
 delivers its messages from the next expected index.
+
+When a copy of packet E of the current session ends in error after releasing at
+least one message (an aborted packet, see `Framing errors`_), from line A, line
+B or line R, while packet E is partly delivered and no gap covers it, the gap
+[E, E] is opened at once and H becomes E + 1. Likewise, while packet E is
+partly delivered and no gap covers it, a heartbeat or a packet at a position *s*
+above E opens the gap [E, *s* - 1] when it is judged, as a position above H
+does otherwise. The gap has its window like any other gap, so the rest of
+packet E is requested when the window expires, and a message of packet E with
+the next expected index completes it by index, from the other line or from the
+answer. Messages of packet E below the next expected index are duplicates and
+are counted in DUP_A, DUP_B or DUP_R. When the gap is lost, its GAP record
+follows the delivered messages of packet E and names the gap's range [E, *b*],
+E moves to *b* + 1 with the index at 0, and later messages of packet E are
+duplicates. A gap that covers only a partly delivered packet E does not
+increment GAPS, because it only bounds the wait for a packet that has started.
+
 Every record of the channel that sequencing releases carries the
 packet-sequencing flag, and message records carry their index.
 
