@@ -90,7 +90,14 @@ module hfh_seq_classify
       && cs.index == '0;
   assign heartbeat_above = !position_below(
       heartbeat_position, expected, mask_i
-  ) && ((heartbeat_position - expected) & mask_i) > piece.off_high && judged.gap_counted;
+  ) && ((heartbeat_position - expected) & mask_i) > piece.off_high;
+
+  // An aborted copy of packet E, once part of packet E is delivered and no gap covers it, opens
+  // [E, E], because nothing else would name the rest of the packet.
+  logic rest_open;
+  assign rest_open = valid_i && event_i.kind == EV_MESSAGE && message.aborted && settings_i.enable
+      && judged.line_used && packet_mode_i && st.synced && message.session == st.session
+      && (message.position & mask_i) == expected && cs.index != '0 && piece.open_new;
 
   assign st = state_i;
 
@@ -133,7 +140,9 @@ module hfh_seq_classify
     piece_c  = message.position & mask_i;
     piece_q  = message.position & mask_i;
     open_top = message.position & mask_i;
-    if (event_i.kind == EV_CLOSE && packet_mode_i) begin
+    if (event_i.kind == EV_MESSAGE && message.aborted) begin
+      open_top = (message.position + One) & mask_i;
+    end else if (event_i.kind == EV_CLOSE && packet_mode_i) begin
       piece_c  = run_i.first;
       piece_q  = run_i.first;
       open_top = run_i.first;
@@ -314,6 +323,7 @@ module hfh_seq_classify
   // the event
   always_comb begin
     logic        emits_session;
+    logic        open_below;
     chan_state_t held;
 
     out              = base;
@@ -353,6 +363,7 @@ module hfh_seq_classify
     end
 
     // a heartbeat of the current session
+    open_below = rest_open;
     if (out.heartbeat_judged) begin
       out.state.carried[(event_i.kind==EV_CLOSE?run_i.line : message.line)==LINE_B] = 1'b1;
       if (heartbeat_at_e) begin
@@ -373,27 +384,32 @@ module hfh_seq_classify
           out.job.item.first_in_packet = 1'b1;
           out.job.item.last_in_packet  = 1'b1;
         end
-      end else if (heartbeat_above && piece.open_ok) begin
-        out.state.gaps = piece.open_gaps;
-        out.state.high = heartbeat_position;
-        if (piece.open_new) begin
-          out.stat_valid = 1'b1;
-          out.stat.gaps  = 1'b1;
-          if (pending_close) begin
-            // the window starts when the bank becomes current
-          end else if (open_state == GAP_WAITING) begin
-            out.command_valid[0] = 1'b1;
-            out.command[0].op    = GAP_TIMER_START;
-            out.command[0].slot  = {1'b0, piece.free_slot};
-            out.command[0].ticks = settings_i.gap_window;
-          end else if (open_state == GAP_REQUESTED) begin
-            out.recov_valid = 1'b1;
-            out.recov.kind  = RECOV_PENDING;
-            out.recov.head  = !st.gaps[0].valid;
-            out.recov.slot  = piece.free_slot;
-            out.recov.first = high;
-            out.recov.last  = (heartbeat_position - One) & mask_i;
-          end
+      end else if (heartbeat_above) begin
+        open_below = 1'b1;
+      end
+    end
+
+    // a heartbeat above H, or the abort of a part delivered packet E, opens [H, open_top)
+    if (open_below && piece.open_ok) begin
+      out.state.gaps = piece.open_gaps;
+      out.state.high = open_top;
+      if (piece.open_new) begin
+        out.stat_valid = 1'b1;
+        out.stat.gaps  = judged.gap_counted;
+        if (pending_close) begin
+          // the window starts when the bank becomes current
+        end else if (open_state == GAP_WAITING) begin
+          out.command_valid[1] = 1'b1;
+          out.command[1].op    = GAP_TIMER_START;
+          out.command[1].slot  = {1'b0, piece.free_slot};
+          out.command[1].ticks = settings_i.gap_window;
+        end else if (open_state == GAP_REQUESTED) begin
+          out.recov_valid = 1'b1;
+          out.recov.kind  = RECOV_PENDING;
+          out.recov.head  = !st.gaps[0].valid;
+          out.recov.slot  = piece.free_slot;
+          out.recov.first = high;
+          out.recov.last  = (open_top - One) & mask_i;
         end
       end
     end

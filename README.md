@@ -121,7 +121,8 @@ Targets not met and open design points:
 - Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50): hfh_sched is routed with no DRC violation and positive setup and hold slack at both corners. hfh_rx_parse is routed with no DRC violation and positive hold slack, and misses setup by 59 ps at WC and 27 ps at BC on rst_ni to s_tready_o, an input-to-output path of two buffers, because s_tready_o is gated by rst_ni directly and the even port split of syn/constraints.sdc leaves 5 ps between an input and an output. Driving s_tready_o from a flop cleared by the reset would remove the path, and is not built. The other eight units were not laid out in this second attempt (hfh_ring was still being laid out when this tree was closed), so make pnr as a whole is listed as missed.
 - Whole-block synthesis: `make synth` at full size has not finished in four attempts. The furthest, on this tree's predecessor, reached the optimization loop of the fine synthesis (synth -run fine:, after the large modules were kept as their own netlist modules) in 156 minutes at 6.7 GB, and was stopped to free the machine for the CI run. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes. At the pnr size the whole block synthesized in 82 minutes at 4.1 GB (make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f): 1,794,217 cells, 853 of them RAM macros, 426,062 um2. Its timing before placement fails by up to 150 ns, on paths from the reset synchronizer and from m_axi_i, whose nets drive tens of thousands of pins without the buffering that placement adds, so that figure says nothing of the logic depth. 96,737 endpoints fail.
 - Area: hfh_regs takes 188,775 cells before placement at full size (make synth-unit), down from 213,300: hfh_regs_channel 88,570, hfh_regs_stats 41,664, hfh_regs_global 29,936, hfh_regs_port 9,337 and 17,369 in the 17 RAM wrappers. About 60,000 of them hold the committed channel settings in flops at 4 cells a bit. doc/architecture.rst (hfh_regs) gives the plan field by field: the urgent kinds (32,768 cells) would move to a RAM copy in each hfh_fanout lane, and the arbitration mode, gap window and line timeout (8,704 cells) would travel with the commit to hfh_seq, which changes the ports of those units and is not built. The counter banks keep their view copies, because every statistics source can count in every cycle, so a read scheduled into idle cycles would have no bound.
-- Packet sequencing: the declared loss of the rest of a partly delivered packet E starts only once a gap covers E, so after a partial packet with no later traffic the wait has no bound until the next message or heartbeat. A run above H that does not start at message 0 is committed and drains without its first messages, which only a feed whose packets do not start at index 0 can reach. The sequencing model takes a synchronizing heartbeat as optional, because hfh_seq judges it again after a message of the other port may have moved E. The expected records of the snapshot cut and packet-close cases of seq_judge are written from the specification, because the model has no snapshots and holds a packet inside a gap message by message.
+- Packet sequencing: the messages that a packet inside a gap released before its copy ended in error (a MAC error, a framing error, or a recovery response ending in RESPONSE_ERROR or short of its packet length) are discarded with its provisional run instead of standing, so the packet is recovered or lost whole (interface specification, Framing errors and Packet sequencing). Keeping them needs the held part of a packet recorded with its gap, and is not built.
+- Packet sequencing: a run above H that does not start at message 0 is committed and drains without its first messages, which only a feed whose packets do not start at index 0 can reach. The sequencing model takes a synchronizing heartbeat as optional, because hfh_seq judges it again after a message of the other port may have moved E. The expected records of the snapshot cut and packet-close cases of seq_judge are written from the specification, because the model has no snapshots and holds a packet inside a gap message by message.
 - hfh_recov: a message longer than about 540 bytes, or a channel with packet sequencing, needs retries of at least 1, because only the full-chunk retry carries it. An empty LAST frame falls back to the request timeout when frame 4 cuts a packet before its first descriptor or a request has 31 packets in flight. Requests are picked by context index, so a large request waiting for 88 units can be passed by smaller ones. A close frees its context without comparing its range, which is safe because the snapshot cut no longer reports a slot closed twice (close_frees_its_slot_a covers the closes of hfh_seq_control, not those of hfh_seq_piece). The lost-range confirmation assumes that hfh_seq handles a lane's commands in order, and it cannot tell a dropped RECOV_LOST from a gap that shrank after its lost mark, because the RECOV_RANGE answer does not carry the gap's lost state, so such a gap is asked for again with its retries restored and its GAP record names a shorter range (found by reading). The fix needs hfh_seq to report the lost state in its range answer, which is not built.
 - hfh_gap: a flush waits one cycle longer since its stop is registered, a subscription change reaches the drain pause one cycle later since the drain hold of each channel is registered, and the skip count of a cut assumes that a run holds fewer positions than there are cells. The recovery input of hfh_seq waits about three cycles after each packet-sequenced line R packet of several messages, whose close is a follow-up event, and while a port's close of the same channel is pending (not measured at the top level). An aborted recovery run, a quota refusal inside one, E reaching the packet of an open recovery run and a line R message that discards the run it does not follow are built but not exercised by a test. A line R message on an unsynchronized channel counts DUP_R in hfh_seq and STALE in the sequencing model (found by reading).
 - The bank supply rule of hfh_buf refuses a hold, within its reservation too, when the free cells outside the fullest bank do not cover every granted and unwritten cell of both lanes, so near the total only one lane at a time is granted.
