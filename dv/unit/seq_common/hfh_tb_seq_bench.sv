@@ -311,11 +311,17 @@ module hfh_tb_seq_bench
     for (int k = 0; k < count; k++) begin
       if (abort_after >= 0 && k == abort_after) begin
         hfh_message_t cut;
+        // as hfh_frame sends it, with the packet's position and the count released so far
         cut = '0;
         cut.kind = KIND_NONE;
         cut.aborted = 1'b1;
         cut.channel = ChannelW'(channel);
         cut.line = hfh_line_e'(line);
+        cut.session = session;
+        cut.packet_mode = packet_mode;
+        cut.position = PositionW'(packet_mode ? position : (position + k) & position_mask(channel));
+        cut.index = IndexW'(k);
+        cut.timestamp = desc.timestamp;
         when += 1;
         stage(when, port, cut, 0);
         return port_last[port] - phase_base + 1;

@@ -418,6 +418,84 @@ module tb_seq_judge #(
     bench.run_phase();
   endtask
 
+  // Packet sequencing, line A delivers messages 0 and 1 of packet 2 and breaks off, and line B
+  // loses the packet. The abort opens [2, 2] at once, which is not counted in GAPS, and with
+  // recovery mode NONE its window ends in loss with no later packet to expose it. Line B's late
+  // copy of packet 2 is then duplicate.
+  task automatic case_abort_at_e();
+    localparam int Ch = 44;
+    longint tag_s;
+    longint tag_a;
+    longint tag_b;
+    if (bench.skipped("abort at E")) return;
+    $display("case abort of a part delivered packet E");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 3);
+    bench.begin_phase();
+    tag_s = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 2, 4, 24, 2));
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineA, 2, k, tag_a + k);
+    bench.run_phase();
+    expect_item(Ch, RefGap, 3, 2);
+    bench.settle();
+    bench.ticks(4);
+    bench.begin_phase();
+    void'(send(0, 1, Ch, LineB, 2, 4));
+    tag_b = bench.next_tag;
+    void'(send(60, 1, Ch, LineB, 3, 1));
+    expect_item(Ch, RefMessage, LineB, 3, 0, tag_b);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 4;
+    bench.own_counters[Ch][RefDupB]     = 4;
+    bench.own_counters[Ch][RefLost]     = 1;
+  endtask
+
+  // Packet sequencing, line A's packet 2 skips message 2 after delivering messages 0 and 1, so
+  // message 3 is a duplicate, and line A then sends only a heartbeat at 3. The heartbeat opens
+  // [2, 2] over the rest of packet 2, uncounted, whose window ends in loss, and line B's packet 3
+  // follows the GAP record.
+  task automatic case_heartbeat_after_part();
+    localparam int Ch = 45;
+    longint tag_s;
+    longint tag_a;
+    longint tag_b;
+    if (bench.skipped("heartbeat after part")) return;
+    $display("case heartbeat after a part delivered packet E");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 3);
+    bench.begin_phase();
+    tag_s = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(bench.add_indices(0, 0, Ch, LineA, SessionOne, 2, '{0, 1, 3}));
+    void'(send(60, 0, Ch, LineA, 3, 0));
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineA, 2, k, tag_a + k);
+    bench.run_phase();
+    expect_item(Ch, RefGap, 3, 2);
+    bench.settle();
+    bench.ticks(4);
+    bench.begin_phase();
+    tag_b = bench.next_tag;
+    void'(send(0, 1, Ch, LineB, 3, 1));
+    expect_item(Ch, RefMessage, LineB, 3, 0, tag_b);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 4;
+    bench.own_counters[Ch][RefDupA]     = 1;
+    bench.own_counters[Ch][RefLost]     = 1;
+  endtask
+
   // Packet sequencing, line R resends packets into gaps behind the head gap: packet 4 fills the
   // whole gap [4, 4], packet 6 the bottom of gap [6, 7] and packet 7 the rest of it, each with
   // several messages. Every recovered packet is delivered whole once line B fills the head gap.
@@ -626,6 +704,8 @@ module tb_seq_judge #(
     case_snapshot_cut();
     case_gap_close_part();
     case_lost_part();
+    case_abort_at_e();
+    case_heartbeat_after_part();
     bench.check_all();
 
     bench.beat_stall_percent = 10;
