@@ -369,6 +369,7 @@ void hfh_top_relaxed(int ring, int relaxed);
 void hfh_top_session(int channel, long long low, int high);
 void hfh_top_build_begin(int port, int channel, int line, int profile, long long sequence);
 int hfh_top_build_message(int length);
+void hfh_top_build_split(int message, int bytes);
 int hfh_top_build_end(unsigned int address, int udp_port, int vlan);
 int hfh_top_frame_length(int frame);
 long long hfh_top_frame_word(int frame, int word);
@@ -376,6 +377,8 @@ int hfh_top_frame_messages(int frame);
 long long hfh_top_frame_position(int frame, int message);
 void hfh_top_frame_beat(int frame, int beat, long long cycle, long long time_ns);
 void hfh_top_frame_end(int frame, int mac_error, int status);
+int hfh_top_recovery_end(int frame, int delivered, int error);
+int hfh_top_gap_lose(int channel, long long first, long long last, long long now);
 long long hfh_top_port_frames(int port);
 long long hfh_top_port_drops(int port, int reason);
 

@@ -156,12 +156,17 @@ typedef struct {
 static seq_channel seq_channels[HFH_REF_SEQ_CHANNELS];
 static seq_profile seq_profiles[HFH_REF_PROFILES];
 static seq_run seq_runs[HFH_REF_PORTS];
+/* the packet each port or the recovery input is in, for an abort of packet E */
+static struct {
+  int valid;
+  int channel;
+  uint64_t position;
+  seq_session session;
+} seq_packets[HFH_REF_PORTS];
 static int seq_channel_count;
 static int seq_total_cells = 16384;
 static int seq_tie_cycles;
 static int seq_trace = -1;
-/* set while the messages of a closed recovery run are judged */
-static int seq_closing_recovery;
 
 /* HFH_REF_SEQ_TRACE in the environment prints gap changes */
 static int tracing(void) {
@@ -551,11 +556,29 @@ static void hold_in_gap(seq_channel *c, seq_msg *m, int g) {
   uint64_t mask = mask_of(c);
   uint64_t position = m->position & mask;
   seq_gap *gap = &c->gaps[g];
-  if (packet_mode(c) && m->index != 0) {
-    refuse(c, m);
-    return;
-  }
-  if (!m->cells && !quota_take(c, m)) {
+  if (packet_mode(c)) {
+    /* a packet in a gap is held message by message from index 0, and its position leaves the
+       gap with its last message, so the rest of a packet cut short stays open */
+    if (held_find(c, position, m->index)) {
+      drop_duplicate(c, m);
+      return;
+    }
+    if (m->index != 0 && !held_find(c, position, m->index - 1)) {
+      refuse(c, m);
+      return;
+    }
+    if (!m->cells && !quota_take(c, m)) {
+      seq_msg earlier;
+      refuse(c, m);
+      for (int k = m->index - 1; k >= 0 && held_take(c, position, k, &earlier); k--)
+        refuse(c, &earlier);
+      return;
+    }
+    if (!m->last) {
+      held_put(c, m);
+      return;
+    }
+  } else if (!m->cells && !quota_take(c, m)) {
     refuse(c, m);
     return;
   }
@@ -607,7 +630,7 @@ static void judge_closed(seq_channel *c, seq_msg *m) {
     /* the rest of a packet whose first messages are held */
     seq_node *before = index ? held_find(c, position, index - 1) : NULL;
     if (packet_mode(c) && before && !before->msg.last && !held_find(c, position, index) &&
-        (m->line != HFH_REF_SEQ_LINE_R || seq_closing_recovery)) {
+        m->line != HFH_REF_SEQ_LINE_R) {
       if (!m->cells && !quota_take(c, m)) {
         refuse(c, m);
         return;
@@ -731,10 +754,11 @@ static void synchronize(seq_channel *c, const seq_msg *first) {
   carried_only(c, first->line);
   c->previous.valid = 0;
   c->epoch = (c->epoch + 1) & 0xff;
-  c->expected = first->position & mask_of(c);
-  c->expected_index = key_index(c, first);
+  /* at the position the header gives message 0, also when the run starts later in the packet */
+  c->expected = packet_mode(c) ? first->position & mask_of(c)
+                               : (first->position - (uint64_t)first->index) & mask_of(c);
+  c->expected_index = 0;
   c->high = c->expected;
-  if (c->expected_index) c->high = (c->expected + 1) & mask_of(c);
   c->gap_count = 0;
   c->heartbeat_done = 0;
   emit_session(c);
@@ -829,6 +853,33 @@ static void provisional(seq_channel *c, seq_run *run, seq_msg *m) {
   list_push(&run->msgs, m);
 }
 
+/* A port's message that would be provisional, while its own packet has no provisional or refused
+   message, is a duplicate when the other port of its lane has an open run of the channel and
+   session that contains its position. */
+static int held_by_other_run(const seq_channel *c, const seq_run *run, const seq_msg *m) {
+  const seq_run *other;
+  const seq_msg *first;
+  int channel = (int)(c - seq_channels);
+  if (m->kind != HFH_REF_SEQ_MESSAGE || m->port >= HFH_REF_RECOVERY_PORT) return 0;
+  if (m->line != HFH_REF_SEQ_LINE_A && m->line != HFH_REF_SEQ_LINE_B) return 0;
+  if (run->open && run->channel == channel && (run->msgs.n > 0 || run->refused)) return 0;
+  other = &seq_runs[m->port ^ 1];
+  if (!other->open || other->channel != channel || other->msgs.n == 0) return 0;
+  if (!same_session(&other->session, m)) return 0;
+  first = &other->msgs.v[0];
+  if (first->kind != HFH_REF_SEQ_MESSAGE) return 0;
+  if (packet_mode(c)) return m->position == first->position;
+  return ((m->position - first->position) & mask_of(c)) < (uint64_t)other->msgs.n;
+}
+
+static void provisional_unless_held(seq_channel *c, seq_run *run, seq_msg *m) {
+  if (held_by_other_run(c, run, m)) {
+    count_duplicate(c, m);
+    return;
+  }
+  provisional(c, run, m);
+}
+
 /* the next message of the packet after the last one held in the port's provisional run */
 static int continues_run(const seq_channel *c, const seq_run *run, const seq_msg *m) {
   const seq_msg *before;
@@ -854,7 +905,13 @@ static void judge_live(seq_channel *c, seq_run *run, seq_msg *m) {
   if (m->line != HFH_REF_SEQ_LINE_R && rel(c, position) != 0 &&
       !below_expected(c, position, index) && !below_high(c, position) &&
       gap_of(c, position) < 0) {
-    provisional(c, run, m);
+    /* a packet above H is provisional from its message 0 on its own port */
+    if (packet_mode(c) && m->index > 0 && !held_by_other_run(c, run, m) &&
+        !(run->open && run->channel == (int)(c - seq_channels) && run->msgs.n > 0)) {
+      refuse(c, m);
+      return;
+    }
+    provisional_unless_held(c, run, m);
     return;
   }
 
@@ -868,68 +925,22 @@ static void judge_live(seq_channel *c, seq_run *run, seq_msg *m) {
   judge_closed(c, m);
 }
 
-/* A packet-sequenced line R packet inside a gap away from E is held in the run of the recovery
-   input from its message 0 and judged whole when its last message arrives. A message that does
-   not follow the run discards it as an abort does, and cannot start a run itself. */
-static void recovery_close(seq_channel *c, seq_run *run) {
-  seq_closing_recovery = 1;
-  for (int k = 0; k < run->msgs.n; k++) judge_any_closed(c, &run->msgs.v[k]);
-  seq_closing_recovery = 0;
-  list_clear(&run->msgs);
-  run->open = 0;
-  run->refused = 0;
+static int same_pair(const seq_session *a, const seq_session *b) {
+  return a->valid && b->valid && a->low == b->low && a->high == b->high;
 }
 
-static void recovery_message(seq_channel *c, int channel, seq_run *run, seq_msg *m) {
-  uint64_t position = m->position & mask_of(c);
-  int current = c->synced && same_session(&c->current, m);
-  int dropped = 0;
-
-  if (run->open && (run->msgs.n > 0 || run->refused)) {
-    const seq_msg *before = run->msgs.n ? &run->msgs.v[run->msgs.n - 1] : NULL;
-    int follows = run->channel == channel && current &&
-                  (run->refused ? position == run->position && !m->first
-                                : before && position == before->position &&
-                                      m->index == before->index + 1);
-    if (follows && at_expected(c, position, key_index(c, m))) {
-      for (int k = 0; k < run->msgs.n; k++) drop_duplicate(c, &run->msgs.v[k]);
-      list_clear(&run->msgs);
-      run->open = 0;
-      run->refused = 0;
-      judge_closed(c, m);
-      return;
-    }
-    if (follows) {
-      provisional(c, run, m);
-      if (m->last) recovery_close(c, run);
-      return;
-    }
-    run_discard(&seq_channels[run->channel], run);
-    run->open = 0;
-    run->refused = 0;
-    dropped = 1;
-  }
-
-  if (!current) {
-    c->counters[HFH_REF_SEQ_STALE]++;
-    return;
-  }
-  if (gap_of(c, position) >= 0 && rel(c, position) != 0 && m->index == 0 && !m->last) {
-    if (dropped) {
-      refuse(c, m);
-      return;
-    }
-    run->open = 1;
-    run->channel = channel;
-    run->line = m->line;
-    run->refused = 0;
-    run->position = position;
-    session_set(&run->session, m);
-    list_clear(&run->msgs);
-    provisional(c, run, m);
-    return;
-  }
-  judge_closed(c, m);
+/* an aborted copy of a partly delivered packet E opens [E, E] when no gap covers it */
+static void abort_packet(seq_channel *c, int channel, int port, int line) {
+  uint64_t mask = mask_of(c);
+  if (!seq_packets[port].valid) return;
+  seq_packets[port].valid = 0;
+  if (!packet_mode(c) || !c->synced || seq_packets[port].channel != channel) return;
+  if (!same_pair(&c->current, &seq_packets[port].session)) return;
+  if (rel(c, seq_packets[port].position) != 0 || c->expected_index == 0) return;
+  if (gap_of(c, c->expected) >= 0) return;
+  if (!gap_open_above(c, (c->expected + 1) & mask, line)) return;
+  c->high = (c->expected + 1) & mask;
+  advance(c);
 }
 
 /* set-up */
@@ -967,6 +978,7 @@ void hfh_ref_seq_reset(int channels, int cells) {
     free(seq_runs[p].msgs.v);
     memset(&seq_runs[p], 0, sizeof(seq_runs[p]));
   }
+  memset(seq_packets, 0, sizeof(seq_packets));
   memset(seq_profiles, 0, sizeof(seq_profiles));
   seq_channel_count = channels > HFH_REF_SEQ_CHANNELS ? HFH_REF_SEQ_CHANNELS : channels;
   seq_total_cells = cells;
@@ -1074,20 +1086,20 @@ void hfh_ref_seq_message(int channel, int port, int line, int kind, long long po
       (c->arbitration == HFH_REF_SEQ_B_ONLY && line == HFH_REF_SEQ_LINE_A))
     return;
 
-  if (line == HFH_REF_SEQ_LINE_R && packet_mode(c)) {
-    if (kind == HFH_REF_SEQ_ABORT) {
-      if (run->open) run_discard(&seq_channels[run->channel], run);
-      run->open = 0;
-      run->refused = 0;
-    } else if (kind == HFH_REF_SEQ_MESSAGE) {
-      recovery_message(c, channel, run, &m);
-    }
-    return;
+  if (kind == HFH_REF_SEQ_MESSAGE && (m.first || !seq_packets[port].valid)) {
+    seq_packets[port].valid = 1;
+    seq_packets[port].channel = channel;
+    seq_packets[port].position = m.position;
+    session_set(&seq_packets[port].session, &m);
   }
+  if (kind == HFH_REF_SEQ_HEARTBEAT || (kind == HFH_REF_SEQ_MESSAGE && last))
+    seq_packets[port].valid = 0;
 
   if (kind == HFH_REF_SEQ_ABORT) {
     if (run->open && run->channel == channel) run_discard(c, run);
     run->open = 0;
+    run->refused = 0;
+    abort_packet(c, channel, port, line);
     return;
   }
   if (first || !run->open || run->channel != channel) {
@@ -1106,7 +1118,7 @@ void hfh_ref_seq_message(int channel, int port, int line, int kind, long long po
     else if (kind == HFH_REF_SEQ_MESSAGE)
       c->counters[HFH_REF_SEQ_STALE]++;
   } else if (!c->synced) {
-    provisional(c, run, &m);
+    provisional_unless_held(c, run, &m);
   } else if (same_session(&c->current, &m)) {
     if (kind == HFH_REF_SEQ_HEARTBEAT) judge_heartbeat(c, &m);
     else judge_live(c, run, &m);
@@ -1117,7 +1129,7 @@ void hfh_ref_seq_message(int channel, int port, int line, int kind, long long po
   } else if (c->hold && !same_session(&c->pending, &m)) {
     count_stale(c, &m);
   } else {
-    provisional(c, run, &m);
+    provisional_unless_held(c, run, &m);
   }
 
   if (last || kind == HFH_REF_SEQ_HEARTBEAT) {

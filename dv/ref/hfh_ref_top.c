@@ -128,6 +128,12 @@ struct top_frame {
   long long sof_cycle;
   int ended;
   int accepted;
+  /* whole messages before a FRAME_SPLIT cut, or -1 */
+  int split;
+  /* a response frame of the recovery stream, its packet after the 16-byte header */
+  int recovery;
+  int stream_offset;
+  int stream_last_beat;
 };
 
 /* one arrival at sequencing: a message or heartbeat of a frame */
@@ -567,6 +573,7 @@ void hfh_top_build_begin(int port, int channel, int line, int profile, long long
             (uint64_t)sequence);
   top.build_bytes = p->header_bytes;
   top.build.message = NULL;
+  top.build.split = -1;
   top.building = 1;
 }
 
@@ -604,6 +611,16 @@ int hfh_top_build_message(int length) {
   top.build_bytes += length;
   top.build_count++;
   return 1;
+}
+
+/* the payload ends bytes into message, which framing reports as FRAME_SPLIT */
+void hfh_top_build_split(int message, int bytes) {
+  struct top_message *m;
+  if (!top.building || message < 0 || message >= top.build_count) top_fail("split outside a message");
+  m = &top.build.message[message];
+  if (bytes < 0 || bytes >= m->length) top_fail("split outside a message");
+  top.build.split = message;
+  top.build_bytes = m->start + bytes;
 }
 
 static void put16(uint8_t *bytes, int value) {
@@ -689,6 +706,8 @@ int hfh_top_build_end(unsigned int address, int udp_port, int vlan) {
   f->bytes = b;
   f->length = length;
   f->payload_offset = l2 + 28;
+  f->stream_offset = f->payload_offset;
+  f->stream_last_beat = (length - 1) / 16;
   f->beat_cycle = (long long *)calloc((size_t)(length + 15) / 16, sizeof(long long));
   top.build.message = NULL;
   return top.frames++;
@@ -728,11 +747,11 @@ void hfh_top_frame_beat(int frame, int beat, long long cycle, long long time_ns)
 static void event_push(int frame, int message) {
   struct top_frame *f = &top.frame[frame];
   struct top_event *e;
-  int end = f->payload_offset + f->message[message].end;
+  int end = f->stream_offset + f->message[message].end;
   top.event = (struct top_event *)top_grow(top.event, &top.event_capacity, top.events,
                                            sizeof(*top.event));
   e = &top.event[top.events++];
-  if (end < f->payload_offset) end = f->payload_offset;
+  if (end < f->stream_offset) end = f->stream_offset;
   e->cycle = f->beat_cycle[end / 16];
   e->port = f->port;
   e->serial = top.serial++;
@@ -748,7 +767,7 @@ static void abort_push(int frame) {
   top.event = (struct top_event *)top_grow(top.event, &top.event_capacity, top.events,
                                            sizeof(*top.event));
   e = &top.event[top.events++];
-  e->cycle = f->beat_cycle[(f->length - 1) / 16];
+  e->cycle = f->beat_cycle[f->stream_last_beat];
   e->port = f->port;
   e->serial = top.serial++;
   e->frame = frame;
@@ -801,7 +820,40 @@ void hfh_top_frame_end(int frame, int mac_error, int status) {
   }
   top.port_frames[port]++;
   f->accepted = 1;
+  if (f->split >= 0) {
+    top.port_drops[port][HFH_REF_DROP_FRAME_SPLIT]++;
+    for (int m = 0; m < f->split; m++) event_push(frame, m);
+    if (f->split > 0) abort_push(frame);
+    return;
+  }
   for (int m = 0; m < f->messages; m++) event_push(frame, m);
+}
+
+/*
+ * A response frame whose beats went through hfh_top_frame_beat ended after delivered bytes of its
+ * packet. With error set (tuser on the last beat, or a frame short of its packet length) the
+ * messages that end before the last beat stand and the packet closes with an abort. Returns the
+ * messages released.
+ */
+int hfh_top_recovery_end(int frame, int delivered, int error) {
+  struct top_frame *f = &top.frame[frame];
+  int released = 0;
+  f->recovery = 1;
+  f->line = HFH_REF_SEQ_LINE_R;
+  f->port = HFH_REF_RECOVERY_PORT;
+  f->stream_offset = 16;
+  f->stream_last_beat = (16 + delivered - 1) / 16;
+  f->ended = 1;
+  if (f->message[0].kind == KIND_HEARTBEAT) {
+    if (!error) event_push(frame, 0);
+    return 0;
+  }
+  while (released < f->messages && f->message[released].end < delivered &&
+         (!error || (16 + f->message[released].end) / 16 < f->stream_last_beat))
+    released++;
+  for (int m = 0; m < released; m++) event_push(frame, m);
+  if (error && released > 0 && released < f->messages) abort_push(frame);
+  return released;
 }
 
 long long hfh_top_port_frames(int port) { return top.port_frames[port]; }
@@ -1260,7 +1312,7 @@ static void process(long long now) {
     take_items(channel, TOP_TIME(e->cycle));
 
     /* the top-level rule, for the cross-check */
-    if (!top.shadow_on || !cfg->enable) continue;
+    if (!top.shadow_on || !cfg->enable || f->recovery) continue;
     if ((cfg->arbitration == ARB_A_ONLY && f->line != LINE_A) ||
         (cfg->arbitration == ARB_B_ONLY && f->line != LINE_B))
       continue;
@@ -1274,6 +1326,15 @@ static void process(long long now) {
   }
   top.events = 0;
   tick_until(now);
+}
+
+/* a recovered gap whose retries are spent, once the arrivals up to now are judged */
+int hfh_top_gap_lose(int channel, long long first, long long last, long long now) {
+  int found;
+  process(now);
+  found = hfh_ref_seq_gap_lose(channel, first, last);
+  take_items(channel, TOP_TIME(now));
+  return found;
 }
 
 /*
@@ -1566,7 +1627,8 @@ enum {
   STAT_LOST = 5,
   STAT_LINE_DOWN = 6,
   STAT_REFUSED = 7,
-  STAT_STALE = 8
+  STAT_STALE = 8,
+  STAT_DUP_R = 9
 };
 
 long long hfh_top_stat(int channel, int which) {
@@ -1589,6 +1651,8 @@ long long hfh_top_stat(int channel, int which) {
       return hfh_ref_seq_counter(channel, HFH_REF_SEQ_REFUSED);
     case STAT_STALE:
       return hfh_ref_seq_counter(channel, HFH_REF_SEQ_STALE);
+    case STAT_DUP_R:
+      return hfh_ref_seq_counter(channel, HFH_REF_SEQ_DUP_R);
     default:
       return 0;
   }
