@@ -25,6 +25,7 @@ package hfh_tb_pkg;
   localparam int StatLineDown = 6;
   localparam int StatRefused = 7;
   localparam int StatStale = 8;
+  localparam int StatDupR = 9;
 
   localparam int FrameNormal = 0;
   localparam int FrameDiscarded = 1;

@@ -270,6 +270,7 @@ package hfh_tb_recov_pkg;
     int frame;
     int request;
     int messages;
+    bit error = 0;
     byte unsigned bytes[$];
   endclass
 
@@ -291,6 +292,8 @@ package hfh_tb_recov_pkg;
     int answer_limit = 0;
     int snapshot_extra = 0;
     bit cut_snapshot = 0;
+    // the reference model also takes the response frames
+    bit model = 0;
     hfh_tb_response queue[$];
     hfh_tb_response active;
     bit busy = 0;
@@ -535,6 +538,27 @@ package hfh_tb_recov_pkg;
       return frame;
     endfunction
 
+    // a packet built on the feed's profile, sent as a response frame to a request
+    function automatic hfh_tb_response wrap(input int index, input int source, input bit last,
+                                            input longint due);
+      hfh_tb_response frame = new();
+      int length = hfh_top_frame_length(source) - PayloadOffset;
+      frame.frame = source;
+      frame.due = due;
+      frame.request = index;
+      frame.messages = hfh_top_frame_messages(source);
+      frame.bytes.push_back(8'ha1);
+      frame.bytes.push_back(8'(requests[index].context_id));
+      frame.bytes.push_back(8'(requests[index].generation));
+      frame.bytes.push_back(8'(last ? FlagLast : 0));
+      frame.bytes.push_back(8'(length));
+      frame.bytes.push_back(8'(length >> 8));
+      for (int i = 0; i < 10; i++) frame.bytes.push_back(8'h00);
+      for (int i = 0; i < length; i++)
+      frame.bytes.push_back(feed.frame_byte(source, PayloadOffset + i));
+      return frame;
+    endfunction
+
     // frames leave in order of their due cycle, and the frames of one answer stay together
     function automatic void insert(input hfh_tb_response frame);
       int at = queue.size();
@@ -545,7 +569,10 @@ package hfh_tb_recov_pkg;
     function automatic void step(input bit tready, input longint cycle, output hfh_axis_t next);
       if (driven.tvalid && tready) begin
         if (active.frame >= 0) feed.beat_taken(active.frame, beat, cycle);
+        if (model && active.frame >= 0) hfh_top_frame_beat(active.frame, beat, cycle, time_of(cycle));
         if (driven.tlast) begin
+          if (model && active.frame >= 0)
+            void'(hfh_top_recovery_end(active.frame, active.bytes.size() - 16, int'(active.error)));
           busy = 0;
           frames_sent++;
           if (active.request >= 0 && (active.bytes[3] & FlagLast) != 0) answers_ended++;
@@ -571,13 +598,64 @@ package hfh_tb_recov_pkg;
         next.tdata[8*i+:8] = 16 * beat + i < total ? active.bytes[16*beat+i] : 8'h00;
         next.tlast = rest <= 16;
         next.tkeep = next.tlast ? StreamBytes'((32'd1 << rest) - 1) : '1;
-        next.tuser = 0;
+        next.tuser = next.tlast && active.error;
       end
       driven = next;
     endfunction
 
     function automatic bit idle();
       return !busy && queue.size() == 0;
+    endfunction
+  endclass
+
+  // a data record as the host read it
+  typedef struct {
+    int ring;
+    int channel;
+    int kind;
+    int line;
+    int index;
+    bit first;
+    bit last;
+    longint stamp;
+    longint position;
+    longint last_position;
+  } seen_record_t;
+
+  // Data records go to the reference model and are kept for a test's own checks, and request
+  // records go to the server.
+  class hfh_tb_model_tap extends hfh_tb_record_tap;
+    hfh_tb_recov_server server;
+    longint cycle = 0;
+    seen_record_t seen[$];
+
+    function new(input hfh_tb_recov_server server_model);
+      server = server_model;
+    endfunction
+
+    function void record(input int ring, input int unsigned offset, input longint aw_cycle,
+                         input logic [63:0] words[$]);
+      logic [63:0] header = words[0];
+      seen_record_t entry;
+      if (ring == RequestRing) begin
+        server.take(words, cycle);
+        return;
+      end
+      hfh_top_record_begin(ring, offset, aw_cycle, time_of(aw_cycle));
+      foreach (words[w]) hfh_top_record_word(words[w]);
+      if (hfh_top_record_end() != 0)
+        fail($sformatf("ring %0d record at %0d names channel %0d", ring, offset, header[39:32]));
+      entry.ring = ring;
+      entry.channel = int'(header[39:32]);
+      entry.kind = int'(header[19:16]);
+      entry.line = int'(header[23:20]);
+      entry.index = int'(header[63:48]);
+      entry.first = header[25];
+      entry.last = header[26];
+      entry.stamp = longint'(words[1]);
+      entry.position = longint'(words[2]);
+      entry.last_position = entry.kind == KindGap ? longint'(words[3]) : entry.position;
+      seen.push_back(entry);
     endfunction
   endclass
 

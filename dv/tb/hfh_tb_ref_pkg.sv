@@ -85,6 +85,10 @@ package hfh_tb_ref_pkg;
     input longint sequence_value
   );
   import "DPI-C" function int hfh_top_build_message(input int length);
+  import "DPI-C" function void hfh_top_build_split(
+    input int message,
+    input int bytes
+  );
   import "DPI-C" function int hfh_top_build_end(
     input int unsigned address,
     input int udp_port,
@@ -110,6 +114,17 @@ package hfh_tb_ref_pkg;
     input int frame,
     input int mac_error,
     input int status
+  );
+  import "DPI-C" function int hfh_top_recovery_end(
+    input int frame,
+    input int delivered,
+    input int error
+  );
+  import "DPI-C" function int hfh_top_gap_lose(
+    input int channel,
+    input longint first,
+    input longint last,
+    input longint now
   );
   import "DPI-C" function longint hfh_top_port_frames(input int port);
   import "DPI-C" function longint hfh_top_port_drops(
