@@ -364,6 +364,23 @@ server model.
    * - recov_late_response_after_reuse
      - an answer arriving after its context issued two more requests and again after the context was reused, each stale frame counted in RESPONSE_GENERATION with the channel unmoved, and answers of two lanes in the reverse order of their requests
 
+The tests below compare every record with the reference model, which also takes the response
+frames of the recovery server model, and assert the positions, GAP records and counters of their
+cases directly. Their waits are bounded in cycles, so a wait without end fails at its own check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Cases
+   * - seq_provisional_both_lines
+     - one AB channel with RESERVE_CELLS 64 and CAP_CELLS 0, GAP_WINDOW 2 ticks at TICK_PERIOD 256, and six packets of sixty 24- to 64-byte messages sent on ports 0 and 1 from the same cycle at line rate, 1,500 cycles apart. Positions 1 to 360 are delivered once each and in order with no GAP record, REFUSED 0 and LOST 0, first in recovery mode NONE and then in mode REQUEST with an answering server and no request record, because a position held provisionally by one port's run is a duplicate on the other port
+   * - seq_packet_abort_at_e
+     - packet sequencing with GAP_WINDOW 1 tick at TICK_PERIOD 256: packets 1 to 3 of two messages on both lines, packet 4 of six messages lost on A and cut by FRAME_SPLIT on B after three messages, then a heartbeat naming packet 5 on each line. In mode REQUEST the request [4, 4] follows the window and the answer completes packet 4 by index (indexes 0 to 2 from B, 3 to 5 from R, DUP_R 3, GAPS 0). In mode NONE one GAP record [4, 4] follows indexes 0 to 2 (LOST 1, GAPS 0). Either outcome must come within 40 ticks of the heartbeats
+   * - seq_packet_abort_in_gap
+     - packet sequencing in mode REQUEST. Line copy: A loses packets 5 and 6 and opens [5, 6] with packet 7, and B's packet 6 of six messages ends five bytes into its fourth message (FRAME_SPLIT) inside the gap. The request names [5, 6], and packet 6 is delivered as indexes 0 to 2 from B with the time of B's frame and 3 to 5 from R (DUP_R 3). Recovery copy: packets 5 and 8 lost on both lines, the first answer for packet 8 is one frame flagged LAST, 30 bytes short of its packet length with tuser on its last beat, and the answer for packet 5 comes 2,000 cycles after its request. With RETRIES 3 packet 8 is indexes 0 to 5 from the cut frame and 6 from the retry (DUP_R 6), and with RETRIES 0 indexes 0 to 5 from the cut frame are followed by the GAP record [8, 8] (LOST 1)
+
 Corner cases
 ------------
 

@@ -569,7 +569,8 @@ package hfh_tb_recov_pkg;
     function automatic void step(input bit tready, input longint cycle, output hfh_axis_t next);
       if (driven.tvalid && tready) begin
         if (active.frame >= 0) feed.beat_taken(active.frame, beat, cycle);
-        if (model && active.frame >= 0) hfh_top_frame_beat(active.frame, beat, cycle, time_of(cycle));
+        if (model && active.frame >= 0)
+          hfh_top_frame_beat(active.frame, beat, cycle, time_of(cycle));
         if (driven.tlast) begin
           if (model && active.frame >= 0)
             void'(hfh_top_recovery_end(active.frame, active.bytes.size() - 16, int'(active.error)));
