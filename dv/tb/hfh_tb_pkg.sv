@@ -338,6 +338,8 @@ package hfh_tb_pkg;
     int latency = 320;
     int jitter = 16;
     int aw_ready_percent = 100;
+    // an interconnect that takes at most this many bursts, 0 for no limit
+    int aw_hold_bursts = 0;
     int w_ready_percent = 100;
     int early_w_limit = 8;
     int consumer_delay = 0;
@@ -478,7 +480,8 @@ package hfh_tb_pkg;
       if (rsp.b_valid) take_response(cycle);
 
       next = '0;
-      next.aw_ready = $urandom_range(99) < aw_ready_percent;
+      next.aw_ready = $urandom_range(99) < aw_ready_percent &&
+          (aw_hold_bursts == 0 || outstanding_bursts < aw_hold_bursts);
       next.w_ready = w_queue.size() < early_w_limit + 4 * aw_queue.size() &&
           $urandom_range(99) < w_ready_percent;
       pick_response(cycle, next);
