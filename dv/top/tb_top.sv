@@ -34,6 +34,7 @@ module tb_top;
   tb_top_heartbeat_gap top_heartbeat_gap ();
   tb_top_isolation top_isolation ();
   tb_top_latency top_latency ();
+  tb_top_latency_frames top_latency_frames ();
   tb_top_long_short top_long_short ();
   tb_top_multi top_multi ();
   tb_top_overload top_overload ();
@@ -51,6 +52,7 @@ module tb_top;
   tb_top_session_straddle top_session_straddle ();
   tb_top_smoke top_smoke ();
   tb_top_urgent_overload top_urgent_overload ();
+  tb_top_write_rate top_write_rate ();
 
   initial begin
     string test;
@@ -87,6 +89,7 @@ module tb_top;
       "top_heartbeat_gap": ;
       "top_isolation": ;
       "top_latency": ;
+      "top_latency_frames": ;
       "top_long_short": ;
       "top_multi": ;
       "top_overload": ;
@@ -104,6 +107,7 @@ module tb_top;
       "top_session_straddle": ;
       "top_smoke": ;
       "top_urgent_overload": ;
+      "top_write_rate": ;
       default: $fatal(1, "no test named %s", test);
     endcase
   end
