@@ -57,7 +57,7 @@ elab_script = read_slang -f $(1) --top $(2); hierarchy -check -top $(2); proc; \
   setundef -anyconst; select -assert-none t:\$$anyconst %co %co t:\$$buf %i %co:+[Y] w:* %i
 
 .PHONY: all lint format format-check test elab coverage mutants mutants-ci mutant-rows model \
-  counterexample clean FORCE
+  counterexample clean top-pnr FORCE
 
 all: lint test elab
 
@@ -181,6 +181,36 @@ $(TOP_TESTS:%=$(BUILD)/test/%/result): $(BUILD)/test/%/result: $(BUILD)/top/stat
 	  exit 0; \
 	fi; \
 	$(call run_test,$(BUILD)/top/Vtb_top,+test=$*)
+
+# One top-level test, named by TOP_TEST, on a tb_top built at the configuration of rtl/hfh_pnr.f in
+# a folder of its own. It is kept outside make test and CI because a second tb_top build would
+# double the suite's longest build.
+TOP_PNR_DEFINES = $(shell sed -n 's/^\(+define+[^[:space:]]*\).*/\1/p' rtl/hfh_pnr.f)
+
+top-pnr:
+	@if [ -z "$(filter $(TOP_TEST),$(TOP_TESTS))" ]; then \
+	  echo "top-pnr: TOP_TEST=$(TOP_TEST) names no test of dv/top" >&2; exit 1; fi
+	@$(MAKE) --no-print-directory $(BUILD)/top_pnr/test/$(TOP_TEST)/result
+	@result=$$(cat $(BUILD)/top_pnr/test/$(TOP_TEST)/result); \
+	echo "top-pnr $(TOP_TEST): $$result, see $(BUILD)/top_pnr/test/$(TOP_TEST)/run.log"; \
+	[ "$$result" = pass ]
+
+$(BUILD)/top_pnr/status: FORCE
+	@rm -f $@ $(@D)/times; mkdir -p $(@D)
+	@status=0; \
+	$(call measure,build) timeout -k 10 $(TOP_BUILD_TIMEOUT) $(VERILATE) -j $(JOBS) \
+	  --top-module tb_top -Mdir $(@D) $(TOP_PNR_DEFINES) -f dv/top/files.f \
+	  $(sort $(wildcard dv/top/*/tb_*.sv)) > $(@D)/build.log 2>&1 || status=$$?; \
+	if [ $$status -eq 0 ]; then echo built > $@; else echo no-build > $@; fi
+
+$(BUILD)/top_pnr/test/%/result: $(BUILD)/top_pnr/status FORCE
+	@rm -f $@ $(@D)/times; mkdir -p $(@D)
+	@status=0; \
+	if [ "$$(cat $(BUILD)/top_pnr/status)" != built ]; then \
+	  echo no-build > $@; \
+	  exit 0; \
+	fi; \
+	$(call run_test,$(BUILD)/top_pnr/Vtb_top,+test=$*)
 
 # coverage
 
