@@ -207,8 +207,11 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the top-level test
 Top-level tests
 ---------------
 
-Top-level tests sit in dv/top/ and drive the block hfh through its ports. The four target tests
-measure the customer's figures, and make test reports each with the test's name.
+Top-level tests sit in dv/top/ and drive the block hfh through its ports. The six target tests
+measure the customer's figures, and make test reports each with the test's name. make test builds
+tb_top at full size only. make top-pnr TOP_TEST=NAME builds it at the pnr size of rtl/hfh_pnr.f in a
+folder of its own and runs the one test (outside CI), and a test that reads the ring count from the
+configuration adapts to the 4 rings of that size.
 
 .. list-table::
    :header-rows: 1
@@ -223,6 +226,12 @@ measure the customer's figures, and make test reports each with the test's name.
    * - top_latency
      - 64 channels on both pairs in AB mode, 16 low-latency rings with 4 channels each, 24-byte messages at 80% of line rate on all ports, 1 us write latency
      - from the accept of the beat holding a message's last byte on the winning line to the AW handshake of the burst carrying its record's first byte, at most 48 cycles for every message after warm-up, with the slot and beat waits reported, then again with the channels moved to 4 rings. The stage monitor reports p50, p99.9 and maximum per stage in both runs
+   * - top_latency_frames
+     - 16 channels in AB mode, 8 on each port pair, both lines of a pair carrying the same frames of sixty 24-byte messages of one channel at 80% of line rate on all ports, one low-latency ring per channel (4 channels a ring at the pnr size), 1 us write latency
+     - the latency of top_latency with full frames, at most 48 cycles for every message after warm-up, with p50, p99.9 and maximum printed. Every record is compared with the reference model and traced by the stage monitor, and no ring may drop
+   * - top_write_rate
+     - 8 A_ONLY channels, two on each port, each subscribed by every data ring, one message of 900 to 1,400 bytes per packet and 60 packets per channel at line rate on all ports, every ring 1 MiB in write-combining mode with COMBINE_TIMER, PUBLISH_TIMER and THRESHOLD at 0, each write response 320 cycles after its AW handshake. One run has WRITE_LIMIT.BURSTS at 64, and another has it at 256 with a host that holds AWREADY low while 64 bursts are outstanding. At the pnr size the ports are paced to 38% of line rate and 22 packets are sent per channel, so that the 1,024 cells hold the backlog
+     - over 24 rounds of 64 bursts from the first AW 2,500 cycles after the traffic starts, at most 321 cycles per round and at least 51.04 bytes per cycle in both runs. The timers are then set to 1 so that the rest is published, every record is compared with the reference model, and every write response must come exactly 320 cycles after its AW
    * - top_fairness
      - 16 saturated rings weighted 1 to 8 twice, no minimum or urgent rate, fed through the four MAC ports at line rate with frames of 60 24-byte messages on 32 channels (A_ONLY on ports 0 and 2, B_ONLY on ports 1 and 3), each channel in the four rings of its index modulo 4, so every ring receives about three times its share and drops the rest
      - each ring's record bytes issued (by the AW of the record's first byte) in every 200,000-cycle window after 20,000 cycles of warm-up within 3% of weight / total weight times all bytes issued in the window. make test runs one window to stay within the run limit, and ``+windows=N`` runs up to eight. Every ring must drop at least once, or it was not saturated. The records are not compared with the reference model, which would hold millions of them, but per ring and channel positions must rise by one or a delivery GAP record must name exactly the skipped range

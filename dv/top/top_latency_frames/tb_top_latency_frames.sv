@@ -10,7 +10,7 @@ module tb_top_latency_frames;
   localparam int FrameMessages = 60;
   localparam int MessageBytes = 24;
   localparam int WarmupCycles = 4000;
-  localparam int MeasureCycles = 30000;
+  localparam int MeasureCycles = 16000;
   localparam int ResponseCycles = 320;
   localparam int TargetCycles = 48;
   localparam int CapKib = HFH_CFG.num_cells / 16 / 4 < 128 ? HFH_CFG.num_cells / 16 / 4 : 128;

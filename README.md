@@ -44,7 +44,7 @@ The top level hfh is built with every unit and runs end to end: a message travel
 | hfh_sched | sched, sched_smoke | pass |
 | hfh_ring | ring, ring_smoke | pass |
 | hfh_delivery | delivery_cut_packet, delivery_publish_urgent, delivery_space_credit, delivery_threshold_floor, delivery_fairness, delivery_perf | delivery_perf is listed as known failing, the others pass |
-| hfh (whole block), traffic and delivery | top_smoke, top_multi, top_ab_split, top_heartbeat_gap, top_packet_seq, top_ring_end, top_random, top_reset, top_back_to_back, top_long_short, top_overload, top_urgent_overload, top_latency, top_fairness, top_config_change | top_latency is listed as known failing, the others pass |
+| hfh (whole block), traffic and delivery | top_smoke, top_multi, top_ab_split, top_heartbeat_gap, top_packet_seq, top_ring_end, top_random, top_reset, top_back_to_back, top_long_short, top_overload, top_urgent_overload, top_latency, top_latency_frames, top_write_rate, top_fairness, top_config_change | top_latency, top_latency_frames and top_write_rate are listed as known failing, the others pass |
 | hfh, sequencing and sessions | top_session, top_session_hold, top_session_straddle, seq_corrupted_session_frame, seq_session_lagging_line, seq_start_across_session_change, seq_forward_write_back, seq_drain_stranded_append | pass |
 | hfh, reorder buffer and gaps | gap_ab_loss, gap_exhaust, gap_review, gap_drain_report_after_output, top_drain_append, top_drain_pause, top_packet_mode, top_quota_change, top_quota_lower, top_reset_cells | pass |
 | hfh, recovery | top_recovery, recov_retry, recov_snapshot, recov_lanes, recov_session, recov_server_faults, recov_grown_gap_rerequest, recov_late_response_after_reuse, recov_many_outstanding, recov_snapshot_cut_boundary, recov_snapshot_cut_inside, recov_close_reuse, recov_empty_last, recov_lost_bound, top_isolation | top_isolation is listed as known failing, the others pass |
@@ -80,6 +80,7 @@ make lint test elab
 | pnr-unit | the same for one module, `UNIT=<module>` |
 | gate | runs top_smoke with Verilator on the hfh netlist of `make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f` (or `GATE_NETLIST`) with the ASAP7 cell models and the macro models of syn/models, and checks in Icarus that the netlist, started from x and cut to the fan-in of the checked outputs, leaves reset with every valid, ready and irq output and the AXI4-Lite responses at 0 or 1; fails on a missing netlist, model or result (outside CI); `GATE_UNIT=<module>` runs the x-start check alone on a unit |
 | gate-smoke-rtl | the same top_smoke build from rtl/ at the configuration of `GATE_FILELIST` |
+| top-pnr | builds tb_top from rtl/ at the configuration of rtl/hfh_pnr.f in build/top_pnr and runs the one top-level test named by `TOP_TEST` (outside CI, not run yet) |
 | clean | removes build/ |
 
 The shipped builds are rtl/hfh_full.f (the full configuration) and rtl/hfh_pnr.f (16 channels, 4 rings and 1,024 cells, selected by `HFH_PNR`). Both include the shared list rtl/hfh.f. A module that nothing instantiates is linted and elaborated as a top of its own, so every unit is checked before the top level exists.
@@ -108,12 +109,14 @@ Features not complete:
 
 Failing tests, listed in dv/known_failing.txt (they run in `make test` and do not fail it):
 
-- delivery_perf, top_latency and top_isolation: the misses below.
+- delivery_perf, top_latency, top_latency_frames, top_write_rate and top_isolation: the misses below.
 - formal-buf-links: the link-write queue overflow above, listed the same way for make formal.
 - gate-smoke: top_smoke on the synthesized netlist, whose Verilator build ran out of the memory allowed to it (above).
 
 Targets not met and open design points:
 
+- Sustained write rate: top_write_rate misses it at the top level. With 16 rings in write-combining mode, WRITE_LIMIT at 64 bursts and every response 320 cycles after its AW, 24 rounds of 64 bursts take 324.3 cycles a round, 50.52 bytes per cycle (129.3 Gb/s, seed 1), against at most 321 cycles and 51.04 bytes per cycle. Every burst of the window was a whole 256-byte block. The run with WRITE_LIMIT at 256 and a host that takes 64 bursts, and the pnr size (make top-pnr), have not been measured.
+- Latency with full frames: top_latency_frames misses 48 cycles at 80% load of frames of sixty 24-byte messages on 16 channels with one ring each (seed 1: p50 24, p99.9 212, max 219 cycles over 16 rings, no ring drop). The stage monitor puts the tail in hfh_seq (p99.9 151) and hfh_sched (p99.9 109), and hfh_ring to AW has p99.9 22. The 4-ring figure has not been measured.
 - Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings). The stage monitor of the test traces every record and puts the tail in hfh_ring's wait for a write slot: the stage from the hfh_sched choice to the AW handshake has p99.9 372 cycles at 16 rings and 317 at 4, while up to 250 of the 256 bursts are outstanding with a mean of 213 at the AW handshake. At 16 rings hfh_seq (p99.9 141) and hfh_sched (p99.9 116) also wait, which follows from the backlog behind the slots. hfh_rx_parse takes 5 to 7 cycles, hfh_frame 4, lane arbitration at most 2 and hfh_fanout 2. In scratch runs of delivery_perf alone, a limit of 512 bursts together with a 64-entry W queue brings the 16-ring delivery path to p99.9 19, while either change alone makes it worse. That needs the tracker and the W queue behind RAM wrappers and a wider WRITE_LIMIT.BURSTS field, which are not built. Traced in delivery_perf at 16 rings, slots are not what records wait for there: about 210 bursts are outstanding on average, the AW channel carries about 0.65 bursts and the W channel 0.87 beats per cycle, and of the cycles that ready rings wait, about 10,200 go to another ring taking the one AW of the cycle, 1,100 to writebacks, 970 to a full W queue and 300 to pacing. A ring's records arrive about 28 cycles apart, so they are seldom packed into one burst. Holding a ring's short burst while an earlier burst of the ring waits for the W channel brought the 16-ring path to p99.9 28 and max 31, with a 32-entry W queue as well to p99.9 28 and max 38, and made delivery_space_credit drop items from its nearly full 4 KiB ring, so it was taken back. After these two attempts the latency target is listed as missed.
 - Isolation: top_isolation grows the p99.9 latency of the unaffected channel and ring pairs from 374 to 386 cycles (12 against 8) with one channel holding a 20,000-message gap and one ring stopped, and its baseline is above 48 cycles. No other pair drops anything. The growth is in the same write slot wait (p99.9 356 without the faults, 365 with them), and every other stage is unchanged.
 - delivery_perf: the delivery path at 16 rings reaches p99.9 30 and max 38 cycles against the 19 of its budget rows (23 and 30 before the free-space publish rule changed, not traced).
@@ -128,7 +131,7 @@ Targets not met and open design points:
 - The lagging-line rule (doc/protocol.rst, rule 13) is model-checked, but its exception for a down partner line is outside the model and adopts whichever session arrives first.
 - A refused position above four open gaps waits for a later message or heartbeat to open its gap, so a feed that ends while four gaps are open leaves its last positions unnamed until the next heartbeat. A SNAP_BEGIN for a draining channel holds the lane's recovery input until the drain ends.
 - A window expiry already offered by hfh_gap cannot be withdrawn; hfh_seq drops a late expiry only within the tick in which the slot's gap opened.
-- delivery_publish_urgent passes with no margin (656 against 656 cycles). The sustained write rate is met with a margin below 0.01 bytes per cycle.
+- delivery_publish_urgent passes with no margin (656 against 656 cycles).
 - hfh_frame delays a payload beat by 4 to 6 cycles depending on how the payload falls across beats, so first arrival between two copies completing within two cycles of each other is decided inside the block. hfh_frame busy_o, and so COMMIT.PENDING, can stay high across packets while messages under 16 bytes keep its input buffer backed up.
 - The largest record a ring takes is half its size less 32 bytes, and a packet whose flit bound exceeds it is dropped whole, so a 4 KiB ring drops packets of more than 31 flits.
 - The testbench: the stage monitor stamps the arbiter's pick at the port descriptor handshake, takes the hfh_seq verdict and the lane output as one event, infers the fanout queue write from the queue counts, and stamps the hfh_sched choice one cycle late at its registered pop. top_config_change never commits inside one of the channel's own packets. top_reset does not run a MAC reset alone or a recovery source reset alone, because the MAC model cannot cut a frame. recov_close_reuse cannot show that its sweep hit the window between two close reports, which the design no longer has.
@@ -142,12 +145,12 @@ Every figure below is from seed 1 unless it says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency, last byte on the winning line to the record's write address, 80% load, low-latency mode | at most 48 cycles | missed: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings, the tail in the write slot wait (top_latency) | test |
+| latency, last byte on the winning line to the record's write address, 80% load, low-latency mode | at most 48 cycles | missed: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings, the tail in the write slot wait (top_latency); with frames of sixty 24-byte messages p50 24, p99.9 212, max 219 over 16 rings, the tail in hfh_seq and hfh_sched (top_latency_frames) | test |
 | fairness, 16 saturated rings weighted 1 to 8, every 200,000-cycle window | within 3% of the weighted share | met through the whole block: worst deviation 0.32% in one 200,000-cycle window, 16 rings fed by 32 channels on the four MAC ports, 34.36 record bytes per cycle (top_fairness); through hfh_delivery worst deviation 0.28% (delivery_fairness); 0.33% for hfh_sched alone (sched) | test |
 | isolation, one channel with a 20,000-message gap and one ring stopped | no drop elsewhere, 99.9th-percentile latency grows by at most 8 cycles | missed: no drop elsewhere, p99.9 of the other pairs 374 cycles without the fault and 386 with it (12 cycles), 50,400 records each at about 58% load (top_isolation) | test |
 | recovery, 1% independent packet loss per line | every message exactly once, in order, no gap record | met: 100,000 messages over 32 channels, 213 packets lost on line A and 231 on line B, 57 requests, 0 timeouts, 286 messages recovered, every message delivered once and in order, no GAP record (top_recovery) | test |
 | recovery of many gaps at once, 32 channels losing one packet on both lines, 3 us responses | at least 16 requests outstanding | met: 32 requests, 32 outstanding at the peak, no timeout, every message once and in order, no GAP record (recov_many_outstanding) | test |
-| sustained write rate, 64 outstanding four-beat bursts at 1 us write latency | 131 Gb/s (51.2 bytes per cycle) | met: 51.17 bytes per cycle (131.0 Gb/s) with the host accepting 64 bursts; 50.98 with WRITE_LIMIT at 64 bursts; 60.23 bytes per cycle (154.2 Gb/s) with no limit but the block's own (delivery_perf) | test |
+| sustained write rate, 64 outstanding four-beat bursts at 1 us write latency | 131 Gb/s (51.2 bytes per cycle) | missed at the top level: 324.3 cycles per round of 64 bursts, 50.52 bytes per cycle (129.3 Gb/s) at 16 rings with WRITE_LIMIT at 64 bursts, every burst a whole 256-byte block, against 321 cycles and 51.04 bytes per cycle (top_write_rate; the run with a host taking 64 bursts not measured); through hfh_delivery alone 51.17 bytes per cycle (131.0 Gb/s) with the host accepting 64 bursts; 50.98 with WRITE_LIMIT at 64 bursts; 60.23 bytes per cycle (154.2 Gb/s) with no limit but the block's own (delivery_perf) | test |
 | delivery path latency, lane input to AW handshake, 80% load of 48-byte records | 19 cycles of budget rows plus queueing | p50 7, p99.9 13, max 15 over 4 rings; missed at 16 rings: p50 7, p99.9 30, max 38 (delivery_perf) | test |
 | drain rate of a long held run while its port pair carries 24-byte messages | no figure set | 0.630 items per cycle (gap_review) | test |
 | overload, four rings of one hot channel with WRITE_LIMIT at 64 bursts | load shed at delivery, no sequencing loss | 31.36 record bytes per cycle, every drop named by a delivery GAP record (top_overload) | test |
