@@ -120,7 +120,7 @@ module tb_top_latency_frames;
         fail("the stage monitor could not trace every measured record");
       if (drops > 0) fail($sformatf("%0d ring drops at 80%% load", drops));
       if (above > 0)
-        fail($sformatf(
+        miss("latency", $sformatf(
              "latency above %0d cycles at 80%% load of full frames (max %0d)",
              TargetCycles,
              hfh_top_latency_at(

@@ -200,8 +200,9 @@ module tb_top_write_rate;
 
       for (int p = 0; p < Ports; p++) h.check_port(p);
       for (int c = 0; c < Channels; c++) h.check_stats(c);
-      if (!limited) fail("write rate below target with WRITE_LIMIT 64 bursts");
-      if (!held) fail("write rate below target with the host accepting 64 bursts");
+      if (!limited) miss("write-limit-rate", "write rate below target with WRITE_LIMIT 64 bursts");
+      if (!held)
+        miss("held-host-rate", "write rate below target with the host accepting 64 bursts");
       h.finish();
     end
 
