@@ -235,7 +235,7 @@ ring count from the configuration adapts to the 4 rings of that size.
      - the latency of top_latency with full frames, at most 48 cycles for every message after warm-up, with p50, p99.9 and maximum printed. Every record is compared with the reference model and traced by the stage monitor, and no ring may drop
    * - top_write_rate
      - 8 A_ONLY channels, two on each port, each subscribed by every data ring, one message of 900 to 1,400 bytes per packet and 60 packets per channel at line rate on all ports, every ring 1 MiB in write-combining mode with COMBINE_TIMER, PUBLISH_TIMER and THRESHOLD at 0, each write response 320 cycles after its AW handshake. One run has WRITE_LIMIT.BURSTS at 64, and another has it at 256 with a host that holds AWREADY low while 64 bursts are outstanding. At the pnr size the ports are paced to 38% of line rate and 22 packets are sent per channel, so that the 1,024 cells hold the backlog
-     - over 24 rounds of 64 bursts from the first AW 2,500 cycles after the traffic starts, at most 321 cycles per round and at least 51.04 bytes per cycle in both runs. The timers are then set to 1 so that the rest is published, every record is compared with the reference model, and every write response must come exactly 320 cycles after its AW
+     - over 24 rounds of 64 bursts from the first AW 2,500 cycles after the traffic starts, at most 321 cycles per round and at least 51.04 bytes per cycle in both runs. The timers are then set to 1 so that the rest is published. Every record is compared with the reference model, and because every ring takes every message its queues overflow, so a missing item is accepted only behind the delivery GAP record that names it. Every write response must come exactly 320 cycles after its AW
    * - top_fairness
      - 16 saturated rings weighted 1 to 8 twice, no minimum or urgent rate, fed through the four MAC ports at line rate with frames of 60 24-byte messages on 32 channels (A_ONLY on ports 0 and 2, B_ONLY on ports 1 and 3), each channel in the four rings of its index modulo 4, so every ring receives about three times its share and drops the rest
      - each ring's record bytes issued (by the AW of the record's first byte) in every 200,000-cycle window after 20,000 cycles of warm-up within 3% of weight / total weight times all bytes issued in the window. make test runs one window to stay within the run limit, and ``+windows=N`` runs up to eight. Every ring must drop at least once, or it was not saturated. The records are not compared with the reference model, which would hold millions of them, but per ring and channel positions must rise by one or a delivery GAP record must name exactly the skipped range
