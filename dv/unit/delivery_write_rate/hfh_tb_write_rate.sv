@@ -88,7 +88,7 @@ module hfh_tb_write_rate #(
       bench.enable_ring(ring);
     end
     for (int c = 0; c < Channels; c++)
-    for (int ring = 0; ring < DataRings; ring++) bench.subscribe(c, ring, 8'h00);
+      for (int ring = 0; ring < DataRings; ring++) bench.subscribe(c, ring, 8'h00);
     bench.ring_cfg[DataRings].write_bursts = 9'(write_bursts);
     bench.host.burst_limit = write_bursts > 0 ? write_bursts : SlotLimit;
     bench.host.accept_limit = accept_limit;
@@ -111,7 +111,7 @@ module hfh_tb_write_rate #(
 
     total = 0;
     for (int burst = first; burst < first + Rounds * RoundBursts; burst++)
-    total += burst_bytes[burst];
+      total += burst_bytes[burst];
     last = first + Rounds * RoundBursts;
     cycles_per_round = real'(aw_cycle[last] - aw_cycle[first]) / real'(Rounds);
     bytes_per_cycle = real'(total) / real'(aw_cycle[last] - aw_cycle[first]);
@@ -123,7 +123,7 @@ module hfh_tb_write_rate #(
     bench.settle(200000);
     for (int ring = 0; ring < DataRings; ring++) bench.check_counts(ring);
     bench.host.accept_limit = 0;
-    bench.host.burst_limit  = SlotLimit;
+    bench.host.burst_limit = SlotLimit;
     bench.ring_cfg[DataRings].write_bursts = '0;
   endtask
 
