@@ -1532,7 +1532,7 @@ action stage one cycle after the pop, and the action stage reads and writes the 
 state (write position and staging slot) in the same cycle, so a record of any ring can start in
 every cycle. The state sits in flops, indexed by ring. A record that does not fit before the ring
 end first takes a cycle for its wrap marker. Tags wait in a four-entry buffer while the action stage
-stalls, for a wrap marker or while a ring has four staging blocks in flight, and hold_o stops
+stalls, for a wrap marker or while all eight staging blocks of a ring are in use, and hold_o stops
 hfh_sched as soon as one tag waits. The flit of a pop arrives two cycles after it and meets its
 group context in hfh_ring_format, so a record's last flit reaches the AW channel at most 4 cycles
 after its pop when a write slot is free. The context (hfh_ring_ctx_t) and the placement events
@@ -1566,7 +1566,15 @@ latency.
 In low-latency mode a burst is issued as soon as its records are complete and a slot is free,
 waiting records of the ring are packed into it, a free slot goes to the ring with the oldest waiting
 record, and issue is paced so that short bursts leave slots for other rings. In write-combining mode
-each ring stages its bytes in a 256-byte block. Ring 16 takes request flits from hfh_recov into a
+each ring stages its bytes in a 256-byte block.
+
+Each ring has eight staging blocks of 256 bytes in hfh_ring_stage. A block is in use from the first
+group placed in it until its last beat has been read for the W channel, which is about six cycles
+after its burst is issued. When the write slots are the limit, one block of the ring is filling and
+one or two issued blocks still wait for their W beats, so the remaining blocks hold the full blocks
+that wait for a slot. A record of 1,400 bytes fills six blocks, and with four blocks per ring the
+record path stalled on the ring of a long record as soon as one block waited for a slot, which left
+too few full blocks to cover the start of the next record. Ring 16 takes request flits from hfh_recov into a
 two-entry buffer. Its records are urgent and wait for space instead of being dropped, so
 request_ready_o falls while the buffer is full.
 
@@ -1612,7 +1620,7 @@ request_bytes_o        out  logic [16:0]                                 its rec
 request_next_valid_o   out  logic                                        a second request record waits
 request_next_bytes_o   out  logic [16:0]                                 its record bytes
 hold_o                 out  logic                                        hfh_sched pops nothing in the next cycle
-ring_room_o            out  logic [CFG.num_rings+1]                      at most three staging blocks of the ring in flight
+ring_room_o            out  logic [CFG.num_rings+1]                      at most seven staging blocks of the ring in use
 space_return_o         out  logic [31:0] [CFG.num_rings+1]               space for the credit of hfh_sched
 ring_active_o          out  logic [CFG.num_rings+1]                      the ring is on and has no write error
 ring_clear_o           out  logic [CFG.num_rings+1]                      the ring is off
@@ -1955,7 +1963,7 @@ queue beats                 hfh_fanout            32 x 128 x 512 bits           
 queue descriptors           hfh_fanout            32 x 128 x 315 bits           8 x 128 x 315 bits     hfh_ram_1r1w
 queue items                 hfh_fanout            32 x 128 x 28 bits            8 x 128 x 28 bits      hfh_ram_1r1w
 contiguity state            hfh_fanout, per lane  64 x 16 x 91 bits             16 x 4 x 91 bits       hfh_ram_1r1w
-staging blocks              hfh_ring              17 x 2,048 bits               5 x 2,048 bits         hfh_ram_1r1w
+staging blocks              hfh_ring              17 x 8 x 2,048 bits           5 x 8 x 2,048 bits     hfh_ram_1r1w
 write tracker               hfh_ring              256 x about 48 bits           same                   hfh_ram_1r1w
 channel counters            hfh_regs              8 x 2 x 64 x 320 bits         8 x 2 x 16 x 320 bits  hfh_ram_1r1w
 channel shadows             hfh_regs              64 x 234 bits                 16 x 234 bits          hfh_ram_1r1w

@@ -257,15 +257,15 @@ module hfh_ring #(
   );
 
   // record formatting
-  logic [      4:0] group_word;
-  logic [      1:0] group_slot;
-  logic [      3:0] group_words;
-  logic [     63:0] group_data    [GroupWords];
-  logic             record_valid;
-  logic [RingW-1:0] record_ring;
-  logic [     31:0] record_end;
-  logic             record_urgent;
-  logic [     16:0] record_size;
+  logic [           4:0] group_word;
+  logic [StageSlotW-1:0] group_slot;
+  logic [           3:0] group_words;
+  logic [          63:0] group_data    [GroupWords];
+  logic                  record_valid;
+  logic [     RingW-1:0] record_ring;
+  logic [          31:0] record_end;
+  logic                  record_urgent;
+  logic [          16:0] record_size;
 
   hfh_ring_format #(
       .CFG(CFG)
@@ -291,11 +291,11 @@ module hfh_ring #(
   );
 
   // staging blocks
-  logic             stage_read_valid;
-  logic [RingW-1:0] stage_read_ring;
-  logic [      1:0] stage_read_slot;
-  logic [      1:0] stage_read_beat;
-  logic [BeatW-1:0] stage_read_data;
+  logic                  stage_read_valid;
+  logic [     RingW-1:0] stage_read_ring;
+  logic [StageSlotW-1:0] stage_read_slot;
+  logic [           1:0] stage_read_beat;
+  logic [     BeatW-1:0] stage_read_data;
 
   hfh_ring_stage #(
       .CFG(CFG)
@@ -370,37 +370,37 @@ module hfh_ring #(
   );
 
   // burst issue
-  logic        [CountW-1:0] bursts;
-  logic        [CountW-1:0] beats;
-  logic        [CountW-1:0] bursts_issued;
-  logic        [CountW-1:0] beats_issued;
-  logic        [CountW-1:0] burst_limit_q;
-  logic        [CountW-1:0] beat_limit_q;
-  logic                     alloc_valid_q;
-  logic        [ RingW-1:0] alloc_ring_q;
-  logic                     alloc_publish_q;
-  logic        [       2:0] alloc_beats_q;
-  logic        [      31:0] alloc_value_q;
-  logic                     wq_room;
-  logic                     aw_valid;
-  hfh_axi_aw_t              aw;
-  logic                     issue_valid;
-  logic        [ RingW-1:0] issue_ring;
-  logic                     issue_publish;
-  logic        [       2:0] issue_beats;
-  logic        [      31:0] issue_value;
-  logic        [      31:0] issue_start;
-  logic                     push_valid;
-  logic        [ RingW-1:0] push_ring;
-  logic        [       1:0] push_slot;
-  logic        [       1:0] push_beat;
-  logic        [       2:0] push_beats;
-  logic        [       2:0] push_first;
-  logic        [       2:0] push_last;
-  logic                     push_frees;
-  logic                     push_publish;
-  logic        [      63:0] push_data;
-  logic        [      31:0] write_pointer   [Rings];
+  logic        [    CountW-1:0] bursts;
+  logic        [    CountW-1:0] beats;
+  logic        [    CountW-1:0] bursts_issued;
+  logic        [    CountW-1:0] beats_issued;
+  logic        [    CountW-1:0] burst_limit_q;
+  logic        [    CountW-1:0] beat_limit_q;
+  logic                         alloc_valid_q;
+  logic        [     RingW-1:0] alloc_ring_q;
+  logic                         alloc_publish_q;
+  logic        [           2:0] alloc_beats_q;
+  logic        [          31:0] alloc_value_q;
+  logic                         wq_room;
+  logic                         aw_valid;
+  hfh_axi_aw_t                  aw;
+  logic                         issue_valid;
+  logic        [     RingW-1:0] issue_ring;
+  logic                         issue_publish;
+  logic        [           2:0] issue_beats;
+  logic        [          31:0] issue_value;
+  logic        [          31:0] issue_start;
+  logic                         push_valid;
+  logic        [     RingW-1:0] push_ring;
+  logic        [StageSlotW-1:0] push_slot;
+  logic        [           1:0] push_beat;
+  logic        [           2:0] push_beats;
+  logic        [           2:0] push_first;
+  logic        [           2:0] push_last;
+  logic                         push_frees;
+  logic                         push_publish;
+  logic        [          63:0] push_data;
+  logic        [          31:0] write_pointer   [Rings];
 
   hfh_ring_burst #(
       .CFG(CFG)

@@ -46,21 +46,22 @@ module hfh_ring_burst #(
     output logic [              31:0] issue_value_o,
     output logic [              31:0] issue_start_o,
 
-    output logic                      push_valid_o,
-    output logic [hfh_pkg::RingW-1:0] push_ring_o,
-    output logic [               1:0] push_slot_o,
-    output logic [               1:0] push_beat_o,
-    output logic [               2:0] push_beats_o,
-    output logic [               2:0] push_first_o,
-    output logic [               2:0] push_last_o,
-    output logic                      push_frees_o,
-    output logic                      push_publish_o,
-    output logic [              63:0] push_data_o,
+    output logic                                push_valid_o,
+    output logic [          hfh_pkg::RingW-1:0] push_ring_o,
+    output logic [hfh_ring_pkg::StageSlotW-1:0] push_slot_o,
+    output logic [                         1:0] push_beat_o,
+    output logic [                         2:0] push_beats_o,
+    output logic [                         2:0] push_first_o,
+    output logic [                         2:0] push_last_o,
+    output logic                                push_frees_o,
+    output logic                                push_publish_o,
+    output logic [                        63:0] push_data_o,
 
     output logic [31:0] write_pointer_o[Rings]
 );
 
   import hfh_pkg::*;
+  import hfh_ring_pkg::*;
 
   localparam int unsigned RequestIndex = CFG.num_rings;
 
@@ -73,36 +74,36 @@ module hfh_ring_burst #(
   localparam int unsigned PostPatience = 4;
 
   // per-ring positions in the ring's byte stream
-  logic [     31:0] written_q      [Rings];
-  logic [     31:0] complete_q     [Rings];
-  logic [     31:0] issued_q       [Rings];
-  logic [Rings-1:0] jump_valid_q;
-  logic [     31:0] jump_from_q    [Rings];
-  logic [     31:0] jump_to_q      [Rings];
-  logic [     23:0] jump_block_q   [Rings];
-  logic [      4:0] jump_word_q    [Rings];
-  logic [      1:0] issue_slot_q   [Rings];
-  logic [     31:0] block_record_q [Rings] [4];
-  logic [     55:0] block_address_q[Rings];
-  logic [Rings-1:0] ready_q;
-  logic [Rings-1:0] older_q        [Rings];
-  logic [TickW-1:0] combine_count_q[Rings];
-  logic [Rings-1:0] combine_due_q;
-  logic             relaxed_q;
+  logic [          31:0] written_q      [Rings];
+  logic [          31:0] complete_q     [Rings];
+  logic [          31:0] issued_q       [Rings];
+  logic [     Rings-1:0] jump_valid_q;
+  logic [          31:0] jump_from_q    [Rings];
+  logic [          31:0] jump_to_q      [Rings];
+  logic [          23:0] jump_block_q   [Rings];
+  logic [           4:0] jump_word_q    [Rings];
+  logic [StageSlotW-1:0] issue_slot_q   [Rings];
+  logic [          31:0] block_record_q [Rings] [StageBlocks];
+  logic [          55:0] block_address_q[Rings];
+  logic [     Rings-1:0] ready_q;
+  logic [     Rings-1:0] older_q        [Rings];
+  logic [     TickW-1:0] combine_count_q[Rings];
+  logic [     Rings-1:0] combine_due_q;
+  logic                  relaxed_q;
 
   // next burst of each ring
-  logic [Rings-1:0] full;
-  logic [Rings-1:0] jump_here;
-  logic [Rings-1:0] pending;
-  logic [Rings-1:0] staged;
-  logic [Rings-1:0] partial_ok;
-  logic [Rings-1:0] ready;
-  logic [Rings-1:0] eligible;
-  logic [Rings-1:0] last_block;
-  logic [      4:0] last_word      [Rings];
-  logic [      1:0] beats_less     [Rings];
-  logic [     31:0] burst_end      [Rings];
-  logic [     31:0] burst_record   [Rings];
+  logic [     Rings-1:0] full;
+  logic [     Rings-1:0] jump_here;
+  logic [     Rings-1:0] pending;
+  logic [     Rings-1:0] staged;
+  logic [     Rings-1:0] partial_ok;
+  logic [     Rings-1:0] ready;
+  logic [     Rings-1:0] eligible;
+  logic [     Rings-1:0] last_block;
+  logic [           4:0] last_word      [Rings];
+  logic [           1:0] beats_less     [Rings];
+  logic [          31:0] burst_end      [Rings];
+  logic [          31:0] burst_record   [Rings];
 
   always_comb begin
     for (int r = 0; r < Rings; r++) begin
@@ -196,13 +197,13 @@ module hfh_ring_burst #(
   endfunction
 
   // burst fields of the picked ring
-  logic [55:0] pick_address;
-  logic [31:0] pick_start;
-  logic [ 1:0] pick_beats_less;
-  logic [ 2:0] pick_last_word;
-  logic [ 1:0] pick_slot;
-  logic        pick_full;
-  logic [31:0] pick_record;
+  logic [          55:0] pick_address;
+  logic [          31:0] pick_start;
+  logic [           1:0] pick_beats_less;
+  logic [           2:0] pick_last_word;
+  logic [StageSlotW-1:0] pick_slot;
+  logic                  pick_full;
+  logic [          31:0] pick_record;
 
   always_comb begin
     pick_address    = '0;
@@ -236,15 +237,15 @@ module hfh_ring_burst #(
   assign issue_start_o   = take_post ? '0 : pick_start;
 
   // address channel and the W queue entry that follows it
-  logic             side_publish_q;
-  logic [RingW-1:0] side_ring_q;
-  logic [      1:0] side_slot_q;
-  logic [      1:0] side_beat_q;
-  logic [      2:0] side_beats_q;
-  logic [      2:0] side_first_q;
-  logic [      2:0] side_last_q;
-  logic             side_frees_q;
-  logic [     63:0] side_data_q;
+  logic                  side_publish_q;
+  logic [     RingW-1:0] side_ring_q;
+  logic [StageSlotW-1:0] side_slot_q;
+  logic [           1:0] side_beat_q;
+  logic [           2:0] side_beats_q;
+  logic [           2:0] side_first_q;
+  logic [           2:0] side_last_q;
+  logic                  side_frees_q;
+  logic [          63:0] side_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,7 +342,7 @@ module hfh_ring_burst #(
         older_q[r]         <= '0;
         combine_count_q[r] <= '0;
         write_pointer_o[r] <= '0;
-        for (int s = 0; s < 4; s++) begin
+        for (int s = 0; s < StageBlocks; s++) begin
           block_record_q[r][s] <= '0;
         end
       end
@@ -364,13 +365,13 @@ module hfh_ring_burst #(
           block_address_q[r] <= base_i[r][63:8];
           combine_count_q[r] <= '0;
           combine_due_q[r]   <= 1'b0;
-          for (int s = 0; s < 4; s++) begin
+          for (int s = 0; s < StageBlocks; s++) begin
             block_record_q[r][s] <= '0;
           end
         end else begin
           if (issue_here[r]) begin
             if (full[r]) begin
-              issue_slot_q[r] <= issue_slot_q[r] + 2'd1;
+              issue_slot_q[r] <= issue_slot_q[r] + StageSlotW'(1);
               if (jump_here[r]) begin
                 issued_q[r]        <= jump_to_q[r];
                 jump_valid_q[r]    <= 1'b0;
@@ -390,8 +391,8 @@ module hfh_ring_burst #(
             if (event_i.eop) begin
               complete_q[r] <= event_i.end_position;
             end
-            for (int s = 0; s < 4; s++) begin
-              if (2'(s) == (event_i.straddle ? event_i.slot + 2'd1 : event_i.slot)) begin
+            for (int s = 0; s < StageBlocks; s++) begin
+              if (StageSlotW'(s) == (event_i.straddle ? event_i.slot + StageSlotW'(1) : event_i.slot)) begin
                 block_record_q[r][s] <= event_i.eop ? event_i.end_position : complete_q[r];
               end
             end

@@ -15,12 +15,12 @@ module hfh_ring_format #(
     output logic                          event_valid_o,
     output hfh_ring_pkg::hfh_ring_event_t event_o,
 
-    output logic                      group_valid_o,
-    output logic [hfh_pkg::RingW-1:0] group_ring_o,
-    output logic [               4:0] group_word_o,
-    output logic [               1:0] group_slot_o,
-    output logic [               3:0] group_words_o,
-    output logic [              63:0] group_data_o [GroupWords],
+    output logic                                group_valid_o,
+    output logic [          hfh_pkg::RingW-1:0] group_ring_o,
+    output logic [                         4:0] group_word_o,
+    output logic [hfh_ring_pkg::StageSlotW-1:0] group_slot_o,
+    output logic [                         3:0] group_words_o,
+    output logic [                        63:0] group_data_o [GroupWords],
 
     output logic                      record_valid_o,
     output logic [hfh_pkg::RingW-1:0] record_ring_o,

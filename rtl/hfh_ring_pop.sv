@@ -53,7 +53,7 @@ module hfh_ring_pop #(
   import hfh_ring_pkg::*;
 
   localparam int unsigned RequestIndex = CFG.num_rings;
-  localparam int unsigned LiveBlocks = 4;
+  localparam int unsigned LiveW = $clog2(StageBlocks + 1);
   // pops issued before hold_o takes effect bring up to three more record starts or flits
   localparam int unsigned Depth = 4;
   localparam int unsigned FlitDepth = Depth + 1;
@@ -266,24 +266,24 @@ module hfh_ring_pop #(
   end
 
   // per-ring allocation table, read and written by the record in the action stage
-  logic [31:0] position_q      [Rings];
-  logic [ 1:0] slot_q          [Rings];
-  logic [ 2:0] live_q          [Rings];
+  logic [          31:0] position_q      [Rings];
+  logic [StageSlotW-1:0] slot_q          [Rings];
+  logic [     LiveW-1:0] live_q          [Rings];
 
   // record in progress
-  logic [31:0] flit_position_q;
-  logic [10:0] flits_left_q;
-  logic [ 3:0] last_words_q;
-  logic [16:0] item_bytes_q;
-  logic [31:0] skip_q;
+  logic [          31:0] flit_position_q;
+  logic [          10:0] flits_left_q;
+  logic [           3:0] last_words_q;
+  logic [          16:0] item_bytes_q;
+  logic [          31:0] skip_q;
 
   // view of the head ring
-  logic        ring_on;
-  logic [31:0] position_now;
-  logic [31:0] size_now;
-  logic [31:0] mask_now;
-  logic [ 1:0] slot_now;
-  logic [ 2:0] live_now;
+  logic                  ring_on;
+  logic [          31:0] position_now;
+  logic [          31:0] size_now;
+  logic [          31:0] mask_now;
+  logic [StageSlotW-1:0] slot_now;
+  logic [     LiveW-1:0] live_now;
 
   always_comb begin
     ring_on      = 1'b0;
@@ -331,18 +331,18 @@ module hfh_ring_pop #(
   end
 
   // action of this cycle
-  logic        action;
-  logic        action_marker;
-  logic        action_eop;
-  logic [ 3:0] action_words;
-  logic [31:0] action_position;
-  logic        action_enter;
-  logic        action_cross;
-  logic [ 1:0] action_slot;
-  logic [ 1:0] slot_next;
-  logic [31:0] position_next;
-  logic        window;
-  logic        discard;
+  logic                  action;
+  logic                  action_marker;
+  logic                  action_eop;
+  logic [           3:0] action_words;
+  logic [          31:0] action_position;
+  logic                  action_enter;
+  logic                  action_cross;
+  logic [StageSlotW-1:0] action_slot;
+  logic [StageSlotW-1:0] slot_next;
+  logic [          31:0] position_next;
+  logic                  window;
+  logic                  discard;
 
   always_comb begin
     action          = 1'b0;
@@ -366,9 +366,10 @@ module hfh_ring_pop #(
     end
     action_enter = action_position[7:0] == 8'd0;
     action_cross = crosses(action_position[7:3], action_words);
-    action_slot  = action_enter ? slot_now + 2'd1 : slot_now;
-    slot_next    = action_cross ? action_slot + 2'd1 : action_slot;
-    window       = {1'b0, live_now} + 4'(action_enter || action_cross) <= 4'(LiveBlocks);
+    action_slot = action_enter ? slot_now + StageSlotW'(1) : slot_now;
+    slot_next = action_cross ? action_slot + StageSlotW'(1) : action_slot;
+    window       = {1'b0, live_now} + (LiveW + 1)'(action_enter || action_cross) <=
+        (LiveW + 1)'(StageBlocks);
 
     if (head_valid && !ring_on) begin
       // the ring stopped, and its queues are flushed with it
@@ -395,7 +396,7 @@ module hfh_ring_pop #(
     if (!rst_ni) begin
       for (int r = 0; r < Rings; r++) begin
         position_q[r] <= '0;
-        slot_q[r]     <= 2'd3;
+        slot_q[r]     <= '1;
         live_q[r]     <= '0;
       end
       flit_position_q <= '0;
@@ -407,7 +408,7 @@ module hfh_ring_pop #(
       for (int r = 0; r < Rings; r++) begin
         if (ring_clear_i[r]) begin
           position_q[r] <= '0;
-          slot_q[r]     <= 2'd3;
+          slot_q[r]     <= '1;
           live_q[r]     <= '0;
         end else begin
           if (action && head.ring == RingW'(r)) begin
@@ -415,8 +416,8 @@ module hfh_ring_pop #(
             slot_q[r]     <= slot_next;
           end
           live_q[r] <= live_q[r]
-              + 3'(action && (action_enter || action_cross) && head.ring == RingW'(r))
-              - 3'(release_valid_i && release_ring_i == RingW'(r));
+              + LiveW'(action && (action_enter || action_cross) && head.ring == RingW'(r))
+              - LiveW'(release_valid_i && release_ring_i == RingW'(r));
         end
       end
 
@@ -519,7 +520,7 @@ module hfh_ring_pop #(
           end
         end
         busy_o[r] <= busy;
-        room_o[r] <= live_q[r] <= 3'd3;
+        room_o[r] <= live_q[r] < LiveW'(StageBlocks);
       end
     end
   end
@@ -555,7 +556,7 @@ module hfh_ring_pop #(
       head_valid && head.sop |-> head.bytes >= 17'(RecordHeaderBytes) && head.bytes[2:0] == 3'd0);
 
   live_blocks_bound_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) live_now <= 3'(LiveBlocks));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_now <= LiveW'(StageBlocks));
 
   tag_fifo_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -9,29 +9,30 @@ module hfh_ring_stage #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic                      group_valid_i,
-    input logic [hfh_pkg::RingW-1:0] group_ring_i,
-    input logic [               4:0] group_word_i,
-    input logic [               1:0] group_slot_i,
-    input logic [               3:0] group_words_i,
-    input logic [              63:0] group_data_i [GroupWords],
+    input logic                                group_valid_i,
+    input logic [          hfh_pkg::RingW-1:0] group_ring_i,
+    input logic [                         4:0] group_word_i,
+    input logic [hfh_ring_pkg::StageSlotW-1:0] group_slot_i,
+    input logic [                         3:0] group_words_i,
+    input logic [                        63:0] group_data_i [GroupWords],
 
-    input  logic                      read_valid_i,
-    input  logic [hfh_pkg::RingW-1:0] read_ring_i,
-    input  logic [               1:0] read_slot_i,
-    input  logic [               1:0] read_beat_i,
-    output logic [hfh_pkg::BeatW-1:0] read_data_o
+    input  logic                                read_valid_i,
+    input  logic [          hfh_pkg::RingW-1:0] read_ring_i,
+    input  logic [hfh_ring_pkg::StageSlotW-1:0] read_slot_i,
+    input  logic [                         1:0] read_beat_i,
+    output logic [          hfh_pkg::BeatW-1:0] read_data_o
 );
 
   import hfh_pkg::*;
+  import hfh_ring_pkg::*;
 
-  // four 256-byte blocks per ring, beats split by parity so a group never writes a lane twice
-  localparam int unsigned Rows = Rings * 8;
+  // the staging blocks of every ring, beats split by parity so a group never writes a lane twice
+  localparam int unsigned Rows = Rings * StageBlocks * 2;
   localparam int unsigned RowW = $clog2(Rows);
 
-  function automatic logic [RowW-1:0] row(input logic [RingW-1:0] ring, input logic [1:0] slot,
-                                          input logic upper);
-    row = RowW'(32'(ring) * 8 + 32'(slot) * 2 + 32'(upper));
+  function automatic logic [RowW-1:0] row(input logic [RingW-1:0] ring,
+                                          input logic [StageSlotW-1:0] slot, input logic upper);
+    row = RowW'(32'(ring) * StageBlocks * 2 + 32'(slot) * 2 + 32'(upper));
   endfunction
 
   localparam int unsigned WindowWords = 24;
@@ -66,9 +67,9 @@ module hfh_ring_stage #(
     // the three beats of the window alternate between the banks
     for (int k = 0; k < 3; k++) begin
       logic [2:0] beat;
-      logic [1:0] slot;
+      logic [StageSlotW-1:0] slot;
       beat = 3'(group_word_i[4:3]) + 3'(k);
-      slot = beat[2] ? group_slot_i + 2'd1 : group_slot_i;
+      slot = beat[2] ? group_slot_i + StageSlotW'(1) : group_slot_i;
       for (int lane = 0; lane < 8; lane++) begin
         if (window_valid[8*k+lane]) begin
           write_enable[beat[0]][lane] = 1'b1;

@@ -7,23 +7,23 @@ module hfh_ring_wdata #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input  logic                      push_valid_i,
-    input  logic [hfh_pkg::RingW-1:0] push_ring_i,
-    input  logic [               1:0] push_slot_i,
-    input  logic [               1:0] push_beat_i,
-    input  logic [               2:0] push_beats_i,
-    input  logic [               2:0] push_first_i,
-    input  logic [               2:0] push_last_i,
-    input  logic                      push_frees_i,
-    input  logic                      push_publish_i,
-    input  logic [              63:0] push_data_i,
-    output logic                      room_o,
+    input  logic                                push_valid_i,
+    input  logic [          hfh_pkg::RingW-1:0] push_ring_i,
+    input  logic [hfh_ring_pkg::StageSlotW-1:0] push_slot_i,
+    input  logic [                         1:0] push_beat_i,
+    input  logic [                         2:0] push_beats_i,
+    input  logic [                         2:0] push_first_i,
+    input  logic [                         2:0] push_last_i,
+    input  logic                                push_frees_i,
+    input  logic                                push_publish_i,
+    input  logic [                        63:0] push_data_i,
+    output logic                                room_o,
 
-    output logic                      read_valid_o,
-    output logic [hfh_pkg::RingW-1:0] read_ring_o,
-    output logic [               1:0] read_slot_o,
-    output logic [               1:0] read_beat_o,
-    input  logic [hfh_pkg::BeatW-1:0] read_data_i,
+    output logic                                read_valid_o,
+    output logic [          hfh_pkg::RingW-1:0] read_ring_o,
+    output logic [hfh_ring_pkg::StageSlotW-1:0] read_slot_o,
+    output logic [                         1:0] read_beat_o,
+    input  logic [          hfh_pkg::BeatW-1:0] read_data_i,
 
     output logic                      release_valid_o,
     output logic [hfh_pkg::RingW-1:0] release_ring_o,
@@ -42,15 +42,15 @@ module hfh_ring_wdata #(
   localparam int unsigned OutW = $clog2(OutDepth);
 
   typedef struct packed {
-    logic [RingW-1:0] ring;
-    logic [1:0]       slot;
-    logic [1:0]       beat;
-    logic [2:0]       beats;
-    logic [2:0]       first;
-    logic [2:0]       last;
-    logic             frees;
-    logic             publish;
-    logic [63:0]      data;
+    logic [RingW-1:0]                    ring;
+    logic [hfh_ring_pkg::StageSlotW-1:0] slot;
+    logic [1:0]                          beat;
+    logic [2:0]                          beats;
+    logic [2:0]                          first;
+    logic [2:0]                          last;
+    logic                                frees;
+    logic                                publish;
+    logic [63:0]                         data;
   } burst_t;
 
   // bursts whose AW was accepted, in AW order
