@@ -115,7 +115,7 @@ module hfh_tb_write_rate #(
     last = first + Rounds * RoundBursts;
     cycles_per_round = real'(aw_cycle[last] - aw_cycle[first]) / real'(Rounds);
     bytes_per_cycle = real'(total) / real'(aw_cycle[last] - aw_cycle[first]);
-    $display("%0d rings, %s: %0.1f cycles per round of %0d bursts, %0.2f bytes per cycle",
+    $display("%0d rings, %s: %0.2f cycles per round of %0d bursts, %0.2f bytes per cycle",
              DataRings, name, cycles_per_round, RoundBursts, bytes_per_cycle);
 
     // publish what was written, and let the host read and check it

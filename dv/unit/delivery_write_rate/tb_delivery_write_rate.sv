@@ -16,7 +16,7 @@ module tb_delivery_write_rate;
                                 input real rate);
     automatic bit met = cycles <= MaxCyclesPerRound && rate >= MinBytesPerCycle;
     $display(
-        "%s, %s: %0.1f cycles per round against at most %0.0f, %0.2f bytes per cycle against at least %0.2f: %s",
+        "%s, %s: %0.2f cycles per round against at most %0.0f, %0.2f bytes per cycle against at least %0.2f: %s",
         size, name, cycles, MaxCyclesPerRound, rate, MinBytesPerCycle, met ? "PASS" : "MISS");
     if (!met) misses++;
   endfunction
