@@ -114,7 +114,9 @@ elab-%: rtl/hfh_%.f FORCE
 # tests
 
 # a test listed in dv/known_failing.txt as NAME FIGURE[,FIGURE...] REASON is known failing when it
-# misses some of those figures and fails nothing else
+# misses some of those figures and fails nothing else. A figure failed-at:CHECK excuses a fail only
+# when the test stopped at CHECK, the text of its TEST FAILED line before the first colon with
+# hyphens for spaces, which a test that checks a defect not yet mended is listed with
 test:
 	@if [ -z "$(TESTS)" ]; then echo "no test found under dv/unit or dv/top" >&2; exit 1; fi
 	@rm -f $(TESTS:%=$(BUILD)/test/%/result) $(TESTS:%=$(BUILD)/test/%/coverage.dat)
@@ -127,6 +129,11 @@ test:
 	  read -r figures reason <<< "$$(if [ -f dv/known_failing.txt ]; then \
 	    sed -n "s/^$$test[[:space:]]\+//p" dv/known_failing.txt | head -n 1; fi)"; \
 	  excused=0; \
+	  failed_at=$$(sed -n '1s/^TEST FAILED: \([^:]*\):.*/\1/p' $(BUILD)/test/$$test/failed 2> /dev/null | \
+	    tr ' ' -); \
+	  if [ "$$result" = fail ] && [ -n "$$failed_at" ] && [ -n "$$reason" ]; then \
+	    case ",$$figures," in *",failed-at:$$failed_at,"*) excused=1; result="fail at $$failed_at" ;; esac; \
+	  fi; \
 	  if [ "$${result%% *}" = missed ] && [ -n "$$reason" ]; then \
 	    excused=1; \
 	    for figure in $${result#missed }; do \
@@ -157,6 +164,7 @@ run_test = \
     +verilator+rand+reset+2 +seed=$(SEED) $(COVER_RUN) $(2) < /dev/null > $(@D)/run.log 2>&1 \
     || status=$$?; \
   last=$$(grep -v '^- ' $(@D)/run.log | tail -n 1 || true); \
+  grep -m 1 '^TEST FAILED: ' $(@D)/run.log > $(@D)/failed || true; \
   if [ $$status -eq 124 ]; then echo time-out > $@; \
   elif [ $$status -ne 0 ]; then echo fail > $@; \
   else \

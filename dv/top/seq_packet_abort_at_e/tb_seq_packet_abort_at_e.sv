@@ -191,9 +191,9 @@ module tb_seq_packet_abort_at_e;
       expect_counter(30, r.ChannelDupR, "DUP_R", 3, "answered");
       expect_counter(30, h.ChannelLost, "LOST", 0, "answered");
       expect_counter(30, h.ChannelGaps, "GAPS", 0, "answered");
+      h.check_records(0);
       if (hfh_top_stat(30, StatDupR) != 3 || hfh_top_stat(30, StatRecovered) != 3)
         fail("answered: the model does not complete packet 4 from line R");
-      h.check_records(0);
       h.check_stats(30);
 
       // recovery NONE: the rest of packet 4 is named lost after the window
@@ -216,8 +216,8 @@ module tb_seq_packet_abort_at_e;
       expect_counter(31, h.ChannelLost, "LOST", 1, "unanswered");
       expect_counter(31, h.ChannelGaps, "GAPS", 0, "unanswered");
       if (r.server.requests.size() != first_request) fail("unanswered: a request was made");
-      if (hfh_top_stat(31, StatLost) != 1) fail("unanswered: the model loses no gap");
       h.check_records(0);
+      if (hfh_top_stat(31, StatLost) != 1) fail("unanswered: the model loses no gap");
       h.check_stats(31);
 
       for (int p = 0; p < 2; p++) h.check_port(p);

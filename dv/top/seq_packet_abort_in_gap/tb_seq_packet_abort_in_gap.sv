@@ -211,6 +211,7 @@ module tb_seq_packet_abort_in_gap;
       expect_counter(channel, r.ChannelDupR, "DUP_R", 6, what);
     end
     expect_counter(channel, h.ChannelLost, "LOST", lost, what);
+    h.check_records(0);
     if (hfh_top_stat(
             channel, StatDupR
         ) != (retries == 0 ? 0 : 6) || hfh_top_stat(
@@ -226,7 +227,6 @@ module tb_seq_packet_abort_in_gap;
                channel, StatLost
            )
            ));
-    h.check_records(0);
     h.check_stats(channel);
   endtask
 
@@ -312,13 +312,13 @@ module tb_seq_packet_abort_in_gap;
       frame_r = answer_source[longint'(LineCopy)*64+LinePacket];
       expect_packet(LineCopy, LinePacket, '{LineB, LineB, LineB, LineR, LineR, LineR},
                     '{frame_of_b, frame_of_b, frame_of_b, frame_r, frame_r, frame_r}, 0,
-                    "line copy");
+                    "line copy released messages");
       expect_counter(LineCopy, r.ChannelDupR, "DUP_R", 3, "line copy");
       expect_counter(LineCopy, h.ChannelLost, "LOST", 0, "line copy");
+      h.check_records(0);
       if (hfh_top_stat(LineCopy, StatDupR) != 3)
         fail($sformatf("line copy: the model predicts DUP_R %0d", hfh_top_stat(LineCopy, StatDupR)
              ));
-      h.check_records(0);
       h.check_stats(LineCopy);
 
       recovery_copy(RecoveryCopy, 3, "recovery copy");

@@ -134,6 +134,9 @@ module tb_seq_provisional_both_lines;
     if (r.server.requests.size() != requests)
       fail($sformatf("%s: %0d request records", what, r.server.requests.size() - requests));
 
+    // the model runs up to the current cycle in the record check, so it must come first
+    h.check_records(0);
+
     // the model must agree on the outcome it predicts
     if (hfh_top_stat(
             channel, StatMessages
@@ -160,7 +163,6 @@ module tb_seq_provisional_both_lines;
                channel, StatLost
            )
            ));
-    h.check_records(0);
     h.check_stats(channel);
   endtask
 

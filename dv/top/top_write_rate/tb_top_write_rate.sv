@@ -87,6 +87,19 @@ module tb_top_write_rate;
         end
   endtask
 
+  // one short packet per channel after the window, so every ring names the tail it dropped
+  task automatic send_tail();
+    for (int port = 0; port < Ports; port++)
+      for (int pick = 0; pick < 2; pick++) begin
+        automatic int c = 2 * port + pick;
+        h.mac[port].push(
+            h.packet(port, c, h.LineA, Profile, next_sequence[c], 1, 64, group_of(c), 35000 + c));
+        next_sequence[c]++;
+      end
+    h.wait_macs();
+    h.wait_quiet();
+  endtask
+
   task automatic run(input string name, input int write_bursts, input int hold_bursts,
                      output bit met);
     longint start;
@@ -151,6 +164,7 @@ module tb_top_write_rate;
            late_responses,
            ResponseCycles
            ));
+    send_tail();
     h.check_records(1);
     for (int r = 0; r < Rings; r++) begin
       logic [31:0] value;
