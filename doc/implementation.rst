@@ -127,6 +127,10 @@ hfh_ring      staging blocks, 16 banks (u_stage)               136 x 64     fake
 hfh_ring      write tracker (u_track.u_entries)                256 x 33     fakeregfile_128x64  2 x 1    2
 ============  ===============================================  ===========  ==================  =======  ======
 
+The hfh_ring staging row was synthesized with four staging blocks per ring. With eight, each
+bank holds 272 x 64 bits, which the tiling rule maps to 3 x 1 fakeregfile_128x64 tiles, 48 macros
+in all. That mapping has not been synthesized.
+
 Constraints
 -----------
 
@@ -223,14 +227,14 @@ hfh_regs       make synth-unit (full)          188,775               +650
 hfh_ring       make synth-unit (pnr)                                 +208
 hfh_sched      make pnr-unit                   20,750     2,327      +177         WC hold +68, BC setup +958,
                                                                                   BC hold +31, 0 DRC
-hfh_rx_parse   make pnr-unit                   23,600     3,928      -59          WC hold +56, BC setup -27,
-                                                                                  BC hold +15, 0 DRC
+hfh_rx_parse   make pnr-unit                   23,688     3,935      +899         WC hold +75, BC setup +1,133,
+                                                                                  BC hold +14, 0 DRC
 =============  ==============================  =========  =========  ===========  ============================
 
-Both layout rows were measured while rst_ni was timed as a data input, with 1,560 ps of input delay.
-The one failing path of hfh_rx_parse in that run went from rst_ni to s_tready_o through two buffers,
-because s_tready_o is rst_ni itself, and the even port split left 5 ps for it. Every register path
-of the unit met the period with at least 793 ps at WC. Neither unit has been laid out again with the
-300 ps reset delay. The whole block at full size has not finished synthesis (furthest stage the fine
+The hfh_rx_parse row was measured with the 300 ps reset delay and 4 macros. The hfh_sched row was
+measured while rst_ni was timed as a data input, with 1,560 ps of input delay, and hfh_sched has no
+path from rst_ni to an output. In that earlier constraint the one failing path of hfh_rx_parse went
+from rst_ni to s_tready_o (setup -59 ps at WC), which the 300 ps delay now leaves time for.
+The whole block at full size has not finished synthesis (furthest stage the fine
 synthesis, 156 minutes at 6.7 GB). The timing of the other units before placement is given in the
 README with the tree each figure was taken on.

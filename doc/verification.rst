@@ -212,7 +212,9 @@ measure the customer's figures, and make test reports each with the test's name.
 delivery_perf among the unit tests, reports a figure that it measures and misses by the figure's
 name and runs on, while every other check fails the test at once. A test whose only problems are
 missed figures ends with TEST MISSED and their names, and make test counts it as known failing only
-when dv/known_failing.txt lists the test with each of those figures.
+when dv/known_failing.txt lists the test with each of those figures. A test of a defect that is
+not yet mended is listed with failed-at and the check it stops at, and a failure anywhere else in
+it fails make test.
 make test builds tb_top at full size only. make top-pnr TOP_TEST=NAME builds it at the pnr size of
 rtl/hfh_pnr.f in a folder of its own and runs the one test (outside CI), and a test that reads the
 ring count from the configuration adapts to the 4 rings of that size.

@@ -167,6 +167,8 @@ static int seq_channel_count;
 static int seq_total_cells = 16384;
 static int seq_tie_cycles;
 static int seq_trace = -1;
+/* set while the messages of a closed recovery run are judged */
+static int seq_closing_recovery;
 
 /* HFH_REF_SEQ_TRACE in the environment prints gap changes */
 static int tracing(void) {
@@ -556,29 +558,11 @@ static void hold_in_gap(seq_channel *c, seq_msg *m, int g) {
   uint64_t mask = mask_of(c);
   uint64_t position = m->position & mask;
   seq_gap *gap = &c->gaps[g];
-  if (packet_mode(c)) {
-    /* a packet in a gap is held message by message from index 0, and its position leaves the
-       gap with its last message, so the rest of a packet cut short stays open */
-    if (held_find(c, position, m->index)) {
-      drop_duplicate(c, m);
-      return;
-    }
-    if (m->index != 0 && !held_find(c, position, m->index - 1)) {
-      refuse(c, m);
-      return;
-    }
-    if (!m->cells && !quota_take(c, m)) {
-      seq_msg earlier;
-      refuse(c, m);
-      for (int k = m->index - 1; k >= 0 && held_take(c, position, k, &earlier); k--)
-        refuse(c, &earlier);
-      return;
-    }
-    if (!m->last) {
-      held_put(c, m);
-      return;
-    }
-  } else if (!m->cells && !quota_take(c, m)) {
+  if (packet_mode(c) && m->index != 0) {
+    refuse(c, m);
+    return;
+  }
+  if (!m->cells && !quota_take(c, m)) {
     refuse(c, m);
     return;
   }
@@ -630,7 +614,7 @@ static void judge_closed(seq_channel *c, seq_msg *m) {
     /* the rest of a packet whose first messages are held */
     seq_node *before = index ? held_find(c, position, index - 1) : NULL;
     if (packet_mode(c) && before && !before->msg.last && !held_find(c, position, index) &&
-        m->line != HFH_REF_SEQ_LINE_R) {
+        (m->line != HFH_REF_SEQ_LINE_R || seq_closing_recovery)) {
       if (!m->cells && !quota_take(c, m)) {
         refuse(c, m);
         return;
@@ -925,6 +909,70 @@ static void judge_live(seq_channel *c, seq_run *run, seq_msg *m) {
   judge_closed(c, m);
 }
 
+/* A packet-sequenced line R packet inside a gap away from E is held in the run of the recovery
+   input from its message 0 and judged whole when its last message arrives. A message that does
+   not follow the run discards it as an abort does, and cannot start a run itself. */
+static void recovery_close(seq_channel *c, seq_run *run) {
+  seq_closing_recovery = 1;
+  for (int k = 0; k < run->msgs.n; k++) judge_any_closed(c, &run->msgs.v[k]);
+  seq_closing_recovery = 0;
+  list_clear(&run->msgs);
+  run->open = 0;
+  run->refused = 0;
+}
+
+static void recovery_message(seq_channel *c, int channel, seq_run *run, seq_msg *m) {
+  uint64_t position = m->position & mask_of(c);
+  int current = c->synced && same_session(&c->current, m);
+  int dropped = 0;
+
+  if (run->open && (run->msgs.n > 0 || run->refused)) {
+    const seq_msg *before = run->msgs.n ? &run->msgs.v[run->msgs.n - 1] : NULL;
+    int follows = run->channel == channel && current &&
+                  (run->refused ? position == run->position && !m->first
+                                : before && position == before->position &&
+                                      m->index == before->index + 1);
+    if (follows && at_expected(c, position, key_index(c, m))) {
+      for (int k = 0; k < run->msgs.n; k++) drop_duplicate(c, &run->msgs.v[k]);
+      list_clear(&run->msgs);
+      run->open = 0;
+      run->refused = 0;
+      judge_closed(c, m);
+      return;
+    }
+    if (follows) {
+      provisional(c, run, m);
+      if (m->last) recovery_close(c, run);
+      return;
+    }
+    run_discard(&seq_channels[run->channel], run);
+    run->open = 0;
+    run->refused = 0;
+    dropped = 1;
+  }
+
+  if (!current) {
+    c->counters[HFH_REF_SEQ_STALE]++;
+    return;
+  }
+  if (gap_of(c, position) >= 0 && rel(c, position) != 0 && m->index == 0 && !m->last) {
+    if (dropped) {
+      refuse(c, m);
+      return;
+    }
+    run->open = 1;
+    run->channel = channel;
+    run->line = m->line;
+    run->refused = 0;
+    run->position = position;
+    session_set(&run->session, m);
+    list_clear(&run->msgs);
+    provisional(c, run, m);
+    return;
+  }
+  judge_closed(c, m);
+}
+
 static int same_pair(const seq_session *a, const seq_session *b) {
   return a->valid && b->valid && a->low == b->low && a->high == b->high;
 }
@@ -1094,6 +1142,18 @@ void hfh_ref_seq_message(int channel, int port, int line, int kind, long long po
   }
   if (kind == HFH_REF_SEQ_HEARTBEAT || (kind == HFH_REF_SEQ_MESSAGE && last))
     seq_packets[port].valid = 0;
+
+  if (line == HFH_REF_SEQ_LINE_R && packet_mode(c)) {
+    if (kind == HFH_REF_SEQ_ABORT) {
+      if (run->open) run_discard(&seq_channels[run->channel], run);
+      run->open = 0;
+      run->refused = 0;
+      abort_packet(c, channel, port, line);
+    } else if (kind == HFH_REF_SEQ_MESSAGE) {
+      recovery_message(c, channel, run, &m);
+    }
+    return;
+  }
 
   if (kind == HFH_REF_SEQ_ABORT) {
     if (run->open && run->channel == channel) run_discard(c, run);

@@ -43,9 +43,9 @@ The top level hfh is built with every unit and runs end to end: a message travel
 | hfh_fanout | fanout, fanout_smoke | pass |
 | hfh_sched | sched, sched_smoke | pass |
 | hfh_ring | ring, ring_smoke | pass |
-| hfh_delivery | delivery_cut_packet, delivery_publish_urgent, delivery_space_credit, delivery_threshold_floor, delivery_fairness, delivery_perf | delivery_perf is listed as known failing, the others pass |
-| hfh (whole block), traffic and delivery | top_smoke, top_multi, top_ab_split, top_heartbeat_gap, top_packet_seq, top_ring_end, top_random, top_reset, top_back_to_back, top_long_short, top_overload, top_urgent_overload, top_latency, top_latency_frames, top_write_rate, top_fairness, top_config_change | top_latency, top_latency_frames and top_write_rate are listed as known failing, the others pass |
-| hfh, sequencing and sessions | top_session, top_session_hold, top_session_straddle, seq_corrupted_session_frame, seq_session_lagging_line, seq_start_across_session_change, seq_forward_write_back, seq_drain_stranded_append | pass |
+| hfh_delivery | delivery_cut_packet, delivery_publish_urgent, delivery_space_credit, delivery_threshold_floor, delivery_fairness, delivery_perf, delivery_write_rate | delivery_perf and delivery_write_rate are listed as known failing, the others pass |
+| hfh (whole block), traffic and delivery | top_smoke, top_multi, top_ab_split, top_heartbeat_gap, top_packet_seq, top_ring_end, top_random, top_reset, top_back_to_back, top_long_short, top_overload, top_urgent_overload, top_latency, top_latency_frames, top_write_rate, top_fairness, top_config_change | top_latency and top_latency_frames are listed as known failing, the others pass |
+| hfh, sequencing and sessions | top_session, top_session_hold, top_session_straddle, seq_corrupted_session_frame, seq_session_lagging_line, seq_start_across_session_change, seq_forward_write_back, seq_drain_stranded_append, seq_provisional_both_lines, seq_packet_abort_at_e, seq_packet_abort_in_gap | seq_packet_abort_in_gap is listed as known failing, the others pass |
 | hfh, reorder buffer and gaps | gap_ab_loss, gap_exhaust, gap_review, gap_drain_report_after_output, top_drain_append, top_drain_pause, top_packet_mode, top_quota_change, top_quota_lower, top_reset_cells | pass |
 | hfh, recovery | top_recovery, recov_retry, recov_snapshot, recov_lanes, recov_session, recov_server_faults, recov_grown_gap_rerequest, recov_late_response_after_reuse, recov_many_outstanding, recov_snapshot_cut_boundary, recov_snapshot_cut_inside, recov_close_reuse, recov_empty_last, recov_lost_bound, top_isolation | top_isolation is listed as known failing, the others pass |
 
@@ -99,7 +99,7 @@ A unit test is a folder dv/unit/NAME holding `files.f` and a testbench whose top
 | no-build | did not build |
 | time-out | ran past the wall-clock limit |
 
-A test that misses a figure and cannot be fixed at once is listed in dv/known_failing.txt as its name, the figures it may miss separated by commas, and the reason. It is reported as known failing and does not fail `make test` when its result is `missed` with listed figures only. Any other result of a listed test fails `make test` as it would for a test that is not listed.
+A test that misses a figure and cannot be fixed at once is listed in dv/known_failing.txt as its name, the figures it may miss separated by commas, and the reason. It is reported as known failing and does not fail `make test` when its result is `missed` with listed figures only. A test that checks a defect not yet mended is listed with `failed-at:CHECK` instead, where CHECK is the text of its TEST FAILED line before the first colon with hyphens for spaces, and is excused only when it stops at that check. Any other result of a listed test fails `make test` as it would for a test that is not listed.
 
 ## Mutants
 
@@ -107,33 +107,37 @@ dv/mutants/mutants.tsv holds one-line faults that are deliberately planted in a 
 
 ## Known issues
 
-This tree is not marked as release 1.0. make model has not been run on the sequencing changes of this tree, make synth at full size has not finished, make pnr has laid out two of the ten units, top_smoke has not run on the netlist, and the link-write queue of hfh_buf can overflow under a rate that no rule of the specification excludes (formal-buf-links), which would corrupt a chain.
+This tree is not marked as release 1.0. make model has not been run on the sequencing changes of this tree, make synth at full size has not finished, make pnr has laid out two of the ten units with today's constraints, top_smoke has not run on the netlist, the messages that a packet-sequenced copy released inside a gap before an error are still discarded (seq_packet_abort_in_gap), and the link-write queue of hfh_buf can overflow under a rate that no rule of the specification excludes (formal-buf-links), which would corrupt a chain.
 
 Features not complete:
 
 - Committed channel settings and subscriptions are held in flops in hfh_regs (about 15 kbit at full size) and distributed as arrays, which breaks the rule that an array over 4,096 bits sits behind a RAM wrapper, taken as the sum of a unit's arrays. hfh_recov now keeps its context credit, deadline and retries behind hfh_ram_1r1w, and the fields left in flops take 3,136 bits.
-- `make pnr` lays out each unit at the pnr size on its own (see Build and test), because the block at the pnr size has 1,794,217 cells before placement. Only hfh_sched and hfh_rx_parse have been laid out (results below). The x-start check of `make gate` passes on the whole pnr-size netlist, run in Icarus on its cut to the fan-in of the checked outputs (1,259,890 of 1,795,070 cells, compiled in 299 s at 9.0 GB). top_smoke has not run on the netlist, because the Verilator build of the whole netlist passed 8.5 GB in its front end and was stopped, and it is listed as gate-smoke. top_smoke passes from rtl/ at both sizes (make gate-smoke-rtl).
+- `make pnr` lays out each unit at the pnr size on its own (see Build and test), because the block at the pnr size has 1,794,217 cells before placement. hfh_rx_parse has been laid out with the reset timing of today's syn/constraints.sdc, and hfh_sched with the earlier one (results below). The x-start check of `make gate` passes on the whole pnr-size netlist, run in Icarus on its cut to the fan-in of the checked outputs (1,259,890 of 1,795,070 cells, compiled in 299 s at 9.0 GB). top_smoke has not run on the netlist, because the Verilator build of the whole netlist passed 8.5 GB in its front end and was stopped, and it is listed as gate-smoke. top_smoke passes from rtl/ at both sizes (make gate-smoke-rtl).
 - make formal proves the hfh_buf cell pool (depth 7), hfh_ring's publish rule (depth 12, which reaches only the first publish after reset, so a ring wrap is out of reach) and hfh_fanout's positions, GAP ranges and whole packets (depth 9), each bounded. hfh_seq has no proof, because a formal top needs its whole neighbourhood and hfh_pkg fixes the sequence width at 64 bits; its delivery order checker runs in seq_order, bound into hfh_seq. The link-write queue proof of hfh_buf fails with a trace: two link writes into one bank in each of eight cycles running overflow the queue of eight, which drains one a cycle, and no rule of the specification bounds how often hfh_gap links into one bank.
 
 Failing tests, listed in dv/known_failing.txt:
 
-- delivery_perf (figures latency-16-rings and write-limit-rate), top_latency (latency), top_latency_frames (latency), top_write_rate (write-limit-rate and held-host-rate) and top_isolation (latency and latency-growth): the misses below. They run in `make test` and fail it on anything else.
+- delivery_perf (figures latency-16-rings and write-limit-rate), delivery_write_rate (write-limit-rate), top_latency (latency), top_latency_frames (latency) and top_isolation (latency and latency-growth): the misses below. They run in `make test` and fail it on anything else.
+- seq_packet_abort_in_gap (failed-at:line-copy-released-messages): the packet-sequencing defect below. It is excused only when it stops at that check, so its recovery-copy cases behind it have not run on the RTL.
 - formal-buf-links: the link-write queue overflow above, listed the same way for make formal.
 - gate-smoke: top_smoke on the synthesized netlist, whose Verilator build ran out of the memory allowed to it (above).
 
 Targets not met and open design points:
 
-- Sustained write rate: top_write_rate misses it at the top level. With 16 rings in write-combining mode, WRITE_LIMIT at 64 bursts and every response 320 cycles after its AW, 24 rounds of 64 bursts take 324.3 cycles a round, 50.52 bytes per cycle (129.3 Gb/s, seed 1), against at most 321 cycles and 51.04 bytes per cycle. Every burst of the window was a whole 256-byte block. The run with WRITE_LIMIT at 256 and a host that takes 64 bursts, and the pnr size (make top-pnr), have not been measured.
-- Latency with full frames: top_latency_frames misses 48 cycles at 80% load of frames of sixty 24-byte messages on 16 channels with one ring each (seed 1: p50 24, p99.9 212, max 219 cycles over 16 rings, no ring drop). The stage monitor puts the tail in hfh_seq (p99.9 151) and hfh_sched (p99.9 109), and hfh_ring to AW has p99.9 22. The 4-ring figure has not been measured.
+- Sustained write rate: met at the top level at full size (top_write_rate, 321.0 cycles per round of 64 bursts, 51.04 bytes per cycle, with WRITE_LIMIT at 64 bursts and with a host that takes 64). Through hfh_delivery alone, with records of one 900- to 1,400-byte message each, a round also takes 321.00 cycles at 16 and at 4 rings, but its bursts carry 51.02 bytes per cycle against 51.04, about 150 bytes short of whole blocks over the 24 rounds, not traced (delivery_write_rate), and delivery_perf's mix writes 50.98 bytes per cycle with WRITE_LIMIT at 64 bursts. The pnr size has not been measured at the top level (make top-pnr has not run).
+- Latency with full frames: top_latency_frames misses 48 cycles at 80% load of frames of sixty 24-byte messages on 16 channels with one ring each (seed 1: p50 24, p99.9 213, max 218 cycles over 16 rings, no ring drop). The stage monitor puts the tail in hfh_seq (p99.9 154) and hfh_sched (p99.9 110), and hfh_ring to AW has p99.9 20. The 4-ring figure has not been measured.
 - Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings). The stage monitor of the test traces every record and puts the tail in hfh_ring's wait for a write slot: the stage from the hfh_sched choice to the AW handshake has p99.9 372 cycles at 16 rings and 317 at 4, while up to 250 of the 256 bursts are outstanding with a mean of 213 at the AW handshake. At 16 rings hfh_seq (p99.9 141) and hfh_sched (p99.9 116) also wait, which follows from the backlog behind the slots. hfh_rx_parse takes 5 to 7 cycles, hfh_frame 4, lane arbitration at most 2 and hfh_fanout 2. In scratch runs of delivery_perf alone, a limit of 512 bursts together with a 64-entry W queue brings the 16-ring delivery path to p99.9 19, while either change alone makes it worse. That needs the tracker and the W queue behind RAM wrappers and a wider WRITE_LIMIT.BURSTS field, which are not built. Traced in delivery_perf at 16 rings, slots are not what records wait for there: about 210 bursts are outstanding on average, the AW channel carries about 0.65 bursts and the W channel 0.87 beats per cycle, and of the cycles that ready rings wait, about 10,200 go to another ring taking the one AW of the cycle, 1,100 to writebacks, 970 to a full W queue and 300 to pacing. A ring's records arrive about 28 cycles apart, so they are seldom packed into one burst. Holding a ring's short burst while an earlier burst of the ring waits for the W channel brought the 16-ring path to p99.9 28 and max 31, with a 32-entry W queue as well to p99.9 28 and max 38, and made delivery_space_credit drop items from its nearly full 4 KiB ring, so it was taken back. After these two attempts the latency target is listed as missed.
 - Isolation: top_isolation grows the p99.9 latency of the unaffected channel and ring pairs from 374 to 386 cycles (12 against 8) with one channel holding a 20,000-message gap and one ring stopped, and its baseline is above 48 cycles. No other pair drops anything. The growth is in the same write slot wait (p99.9 356 without the faults, 365 with them), and every other stage is unchanged.
-- delivery_perf: the delivery path at 16 rings reaches p99.9 30 and max 38 cycles against the 19 of its budget rows (23 and 30 before the free-space publish rule changed, not traced). With WRITE_LIMIT at 64 bursts the block writes 50.98 bytes per cycle (130.5 Gb/s) against the 51.04 (130.7 Gb/s) that 64 bursts sustain with one cycle of turnaround (architecture specification, Budgets).
+- delivery_perf: the delivery path at 16 rings reaches p99.9 23 and max 26 cycles against the 19 of its budget rows. With WRITE_LIMIT at 64 bursts the block writes 50.98 bytes per cycle (130.5 Gb/s) against the 51.04 (130.7 Gb/s) that 64 bursts sustain with one cycle of turnaround (architecture specification, Budgets).
 - Timing before placement at 320 MHz (make synth-unit): hfh_regs meets it at +650 ps at full size. hfh_gap missed by 972 ps on this tree before its drain hold was registered (from subscription_i to the drain pick, 62 levels), and hfh_fanout by 638 ps before its lane chose the contiguity channel from the sweep register (from a lane's decide_sop_q to the queue's counts), and neither was timed after the change. Two input-to-output paths of hfh_gap cannot meet the even port split of syn/constraints.sdc, which leaves about 5 ps to logic between an input and an output: gap_cmd_i to gap_cmd_ready_o (-288 ps, 5 levels) and cell_link_i to cell_read_cell_o (-144 ps, 4 levels). hfh_seq (-2,328 ps in its classify stage when last timed, with a plan in doc/architecture.rst to split it into two stages with forwarding for back-to-back events of one channel, not built) and hfh_buf at the pnr size (-1,638 ps on the same-cycle quota answer and -936 ps inside) were not timed again, and neither were hfh_recov (+345 ps before its credit and RAM changes), hfh_sched (+1 ps), hfh_rx_parse and hfh_frame. hfh_ring meets it at the pnr size (+208 ps), and hfh_sched meets it after layout (below). The registered quota exchange between hfh_seq and hfh_buf is not built.
-- Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50): hfh_sched is routed with no DRC violation and positive setup and hold slack at both corners. hfh_rx_parse is routed with no DRC violation and positive hold slack, and misses setup by 59 ps at WC and 27 ps at BC on rst_ni to s_tready_o, an input-to-output path of two buffers, because s_tready_o is gated by rst_ni directly and the even port split of syn/constraints.sdc leaves 5 ps between an input and an output. Driving s_tready_o from a flop cleared by the reset would remove the path, and is not built. The other eight units were not laid out in this second attempt (hfh_ring was still being laid out when this tree was closed), so make pnr as a whole is listed as missed.
+- Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50): hfh_rx_parse meets every layout rule with today's constraints, which time a unit's rst_ni from the synchronizer's release (doc/implementation.rst, Constraints). hfh_sched met them with the earlier constraints, and has no path from rst_ni to an output. The other eight units have not been laid out with today's RTL and constraints, so make pnr as a whole is listed as missed. The first attempt at hfh_rx_parse in this tree was stopped by the kernel for lack of memory in detailed routing and resumed from its global route.
 - Whole-block synthesis: `make synth` at full size has not finished in four attempts. The furthest, on this tree's predecessor, reached the optimization loop of the fine synthesis (synth -run fine:, after the large modules were kept as their own netlist modules) in 156 minutes at 6.7 GB, and was stopped to free the machine for the CI run. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes. At the pnr size the whole block synthesized in 82 minutes at 4.1 GB (make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f): 1,794,217 cells, 853 of them RAM macros, 426,062 um2. Its timing before placement fails by up to 150 ns, on paths from the reset synchronizer and from m_axi_i, whose nets drive tens of thousands of pins without the buffering that placement adds, so that figure says nothing of the logic depth. 96,737 endpoints fail.
 - Area: hfh_regs takes 188,775 cells before placement at full size (make synth-unit), down from 213,300: hfh_regs_channel 88,570, hfh_regs_stats 41,664, hfh_regs_global 29,936, hfh_regs_port 9,337 and 17,369 in the 17 RAM wrappers. About 60,000 of them hold the committed channel settings in flops at 4 cells a bit. doc/architecture.rst (hfh_regs) gives the plan field by field: the urgent kinds (32,768 cells) would move to a RAM copy in each hfh_fanout lane, and the arbitration mode, gap window and line timeout (8,704 cells) would travel with the commit to hfh_seq, which changes the ports of those units and is not built. The counter banks keep their view copies, because every statistics source can count in every cycle, so a read scheduled into idle cycles would have no bound.
 - Packet sequencing: the messages that a packet inside a gap released before its copy ended in error (a MAC error, a framing error, or a recovery response ending in RESPONSE_ERROR or short of its packet length) are discarded with its provisional run instead of standing, so the packet is recovered or lost whole (interface specification, Framing errors and Packet sequencing). Keeping them needs the held part of a packet recorded with its gap, and is not built.
-- Packet sequencing: a run above H that does not start at message 0 is committed and drains without its first messages, which only a feed whose packets do not start at index 0 can reach. The sequencing model takes a synchronizing heartbeat as optional, because hfh_seq judges it again after a message of the other port may have moved E. The expected records of the snapshot cut and packet-close cases of seq_judge are written from the specification, because the model has no snapshots and holds a packet inside a gap message by message.
+- Packet sequencing: the first run of an unsynchronized channel that starts in the middle of a packet still synchronizes the channel and drains without the packet's first messages, where the rule for a packet above H refuses such a run. Only a feed whose packets do not start at index 0, or a start that meets a packet already in progress, reaches it.
+- One position held by both lines: a port's copy is a duplicate while the other port's open run holds its position, but when the leading line changes inside a packet, both runs hold the positions after the change until the first closes, so a reservation below that overlap can still refuse them. The later run's close then opens and counts a gap that the earlier run fills. The new compare of hfh_seq_judge (a 64-bit subtract and the 80-bit session compare) lies on the quota request path of hfh_seq, which has not been timed since.
+- Session change during a snapshot (found by reading, not tested): hfh_seq keeps its snapshot flag set from SNAP_BEGIN to SNAP_END, and the session change does not clear it, so after a snapshot abandoned by a session change a later SNAP_BEGIN of the new session would be dropped uncounted, and a SNAP_END arriving during step 1 of the change is still delivered.
+- The recovery model (dv/model/recovery.m) opens a new gap above a tail gap in its SNAPSHOT state, where hfh_seq extends any tail gap that is not lost (found by reading). The sequencing model takes a synchronizing heartbeat as optional, because hfh_seq judges it again after a message of the other port may have moved E. The expected records of the snapshot cut and packet-close cases of seq_judge are written from the specification, because the model has no snapshots and holds a packet inside a gap message by message.
 - hfh_recov: a message longer than about 540 bytes, or a channel with packet sequencing, needs retries of at least 1, because only the full-chunk retry carries it. An empty LAST frame falls back to the request timeout when frame 4 cuts a packet before its first descriptor or a request has 31 packets in flight. Requests are picked by context index, so a large request waiting for 88 units can be passed by smaller ones. A close frees its context without comparing its range, which is safe because the snapshot cut no longer reports a slot closed twice (close_frees_its_slot_a covers the closes of hfh_seq_control, not those of hfh_seq_piece). The lost-range confirmation assumes that hfh_seq handles a lane's commands in order, and it cannot tell a dropped RECOV_LOST from a gap that shrank after its lost mark, because the RECOV_RANGE answer does not carry the gap's lost state, so such a gap is asked for again with its retries restored and its GAP record names a shorter range (found by reading). The fix needs hfh_seq to report the lost state in its range answer, which is not built.
 - hfh_gap: a flush waits one cycle longer since its stop is registered, a subscription change reaches the drain pause one cycle later since the drain hold of each channel is registered, and the skip count of a cut assumes that a run holds fewer positions than there are cells. The recovery input of hfh_seq waits about three cycles after each packet-sequenced line R packet of several messages, whose close is a follow-up event, and while a port's close of the same channel is pending (not measured at the top level). An aborted recovery run, a quota refusal inside one, E reaching the packet of an open recovery run and a line R message that discards the run it does not follow are built but not exercised by a test. A line R message on an unsynchronized channel counts DUP_R in hfh_seq and STALE in the sequencing model (found by reading).
 - The bank supply rule of hfh_buf refuses a hold, within its reservation too, when the free cells outside the fullest bank do not cover every granted and unwritten cell of both lanes, so near the total only one lane at a time is granted.
@@ -154,13 +158,13 @@ Every figure below is from seed 1 unless it says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency, last byte on the winning line to the record's write address, 80% load, low-latency mode | at most 48 cycles | missed: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings, the tail in the write slot wait (top_latency); with frames of sixty 24-byte messages p50 24, p99.9 212, max 219 over 16 rings, the tail in hfh_seq and hfh_sched (top_latency_frames) | test |
+| latency, last byte on the winning line to the record's write address, 80% load, low-latency mode | at most 48 cycles | missed: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings, the tail in the write slot wait (top_latency); with frames of sixty 24-byte messages p50 24, p99.9 213, max 218 over 16 rings, the tail in hfh_seq and hfh_sched (top_latency_frames) | test |
 | fairness, 16 saturated rings weighted 1 to 8, every 200,000-cycle window | within 3% of the weighted share | met through the whole block: worst deviation 0.32% in one 200,000-cycle window, 16 rings fed by 32 channels on the four MAC ports, 34.36 record bytes per cycle (top_fairness); through hfh_delivery worst deviation 0.28% (delivery_fairness); 0.33% for hfh_sched alone (sched) | test |
 | isolation, one channel with a 20,000-message gap and one ring stopped | no drop elsewhere, 99.9th-percentile latency grows by at most 8 cycles | missed: no drop elsewhere, p99.9 of the other pairs 374 cycles without the fault and 386 with it (12 cycles), 50,400 records each at about 58% load (top_isolation) | test |
 | recovery, 1% independent packet loss per line | every message exactly once, in order, no gap record | met: 100,000 messages over 32 channels, 213 packets lost on line A and 231 on line B, 57 requests, 0 timeouts, 286 messages recovered, every message delivered once and in order, no GAP record (top_recovery) | test |
 | recovery of many gaps at once, 32 channels losing one packet on both lines, 3 us responses | at least 16 requests outstanding | met: 32 requests, 32 outstanding at the peak, no timeout, every message once and in order, no GAP record (recov_many_outstanding) | test |
-| sustained write rate, 64 outstanding four-beat bursts at 1 us write latency | 131 Gb/s (51.2 bytes per cycle) with the host accepting 64 bursts; 130.7 Gb/s (51.04 bytes per cycle) with WRITE_LIMIT at 64 bursts, which allows one cycle of turnaround | missed at the top level: 324.3 cycles per round of 64 bursts, 50.52 bytes per cycle (129.3 Gb/s) at 16 rings with WRITE_LIMIT at 64 bursts, every burst a whole 256-byte block, against 321 cycles and 51.04 bytes per cycle (top_write_rate; the run with a host taking 64 bursts not measured); through hfh_delivery alone met with the host accepting 64 bursts: 51.17 bytes per cycle (131.0 Gb/s); missed with WRITE_LIMIT at 64 bursts: 50.98 bytes per cycle (130.5 Gb/s); 60.23 bytes per cycle (154.2 Gb/s) with no limit but the block's own (delivery_perf) | test |
-| delivery path latency, lane input to AW handshake, 80% load of 48-byte records | 19 cycles of budget rows plus queueing | p50 7, p99.9 13, max 15 over 4 rings; missed at 16 rings: p50 7, p99.9 30, max 38 (delivery_perf) | test |
+| sustained write rate, 64 outstanding four-beat bursts at 1 us write latency | 131 Gb/s (51.2 bytes per cycle) with the host accepting 64 bursts; 130.7 Gb/s (51.04 bytes per cycle) with WRITE_LIMIT at 64 bursts, which allows one cycle of turnaround | met at the top level at full size: 321.0 cycles per round of 64 bursts, 51.04 bytes per cycle (130.7 Gb/s) at 16 rings in write-combining mode, with WRITE_LIMIT at 64 bursts and with the host taking 64 (top_write_rate); through hfh_delivery alone met with the host accepting 64 bursts, 51.17 bytes per cycle (131.0 Gb/s), missed with WRITE_LIMIT at 64 bursts, 50.98 bytes per cycle (130.5 Gb/s), 60.23 bytes per cycle (154.2 Gb/s) with no limit but the block's own (delivery_perf); with long records 51.02 at 16 and at 4 rings (delivery_write_rate) | test |
+| delivery path latency, lane input to AW handshake, 80% load of 48-byte records | 19 cycles of budget rows plus queueing | p50 7, p99.9 12, max 16 over 4 rings; missed at 16 rings: p50 7, p99.9 23, max 26 (delivery_perf) | test |
 | drain rate of a long held run while its port pair carries 24-byte messages | no figure set | 0.630 items per cycle (gap_review) | test |
 | overload, four rings of one hot channel with WRITE_LIMIT at 64 bursts | load shed at delivery, no sequencing loss | 31.36 record bytes per cycle, every drop named by a delivery GAP record (top_overload) | test |
 | back-to-back frames at line rate on both lines of a pair | no drop | 240 frames of 1,478 bytes per line with no drop (top_back_to_back) | test |
@@ -171,6 +175,6 @@ Every figure below is from seed 1 unless it says otherwise.
 | line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.0% of lines and 97.0% of branches of rtl/ over every passing test, unit and top; 32 of 138 cover bins never hit in the last CI run | coverage |
 | timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree's predecessor; hfh_ring +208 ps at the pnr size; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
 | whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues). At the pnr size the block synthesized in 82 minutes at 4.1 GB with 1,794,217 cells, and its timing before placement fails by up to 150 ns on unbuffered reset and input nets | synth, synth-unit |
-| reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed: hfh_sched met it with 20,750 cells, 2,327 um2, every net routed, 0 DRC violations, setup +177 ps and hold +68 ps at WC, setup +958 ps and hold +31 ps at BC. hfh_rx_parse missed: 23,600 cells and 4 macros, 3,928 um2, every net routed, 0 DRC violations, hold +56 ps at WC and +15 ps at BC, setup -59 ps at WC and -27 ps at BC on its one input-to-output path, rst_ni to s_tready_o through two buffers, which the even port split of syn/constraints.sdc leaves 5 ps for (its best register path has +793 ps at WC). The other eight units were not laid out | pnr-unit |
+| reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed for make pnr as a whole: hfh_rx_parse met it with today's constraints, 23,688 cells and 4 macros, 3,935 um2, every net routed, 0 DRC violations, setup +899 ps and hold +75 ps at WC, setup +1,133 ps and hold +14 ps at BC; hfh_sched met it with the earlier constraints, 20,750 cells, 2,327 um2, 0 DRC violations, setup +177 ps and hold +68 ps at WC, setup +958 ps and hold +31 ps at BC. The other eight units were not laid out | pnr-unit |
 | gate level, pnr-size netlist of the whole block | passes top_smoke, and leaves reset from x with every control output known | missed: the x-start check passes on the netlist cut to the fan-in of every valid, ready and irq output and the AXI4-Lite responses (1,259,890 of 1,795,070 cells kept by Yosys opt_clean), every checked bit 0 or 1 in the last cycle of reset and in the 64 cycles from the fourth after the release; top_smoke did not run on the netlist (Verilator stopped at 8.5 GB) | gate |
 | CI run time | half an hour on eight cores | missed: 55 minutes (3,318 s) from lint to mutants on a fresh clone of this tree with an empty HOME on this machine's 8 cores, of which make test with coverage took 3,249 s (the shared top-level build 2,495 s of it), make formal 63 s and make coverage 4 s; a layout of one unit ran beside it on four cores at low priority | .ci/run |
