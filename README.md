@@ -129,7 +129,7 @@ Targets not met and open design points:
 - Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings). The stage monitor of the test traces every record and puts the tail in hfh_ring's wait for a write slot: the stage from the hfh_sched choice to the AW handshake has p99.9 372 cycles at 16 rings and 317 at 4, while up to 250 of the 256 bursts are outstanding with a mean of 213 at the AW handshake. At 16 rings hfh_seq (p99.9 141) and hfh_sched (p99.9 116) also wait, which follows from the backlog behind the slots. hfh_rx_parse takes 5 to 7 cycles, hfh_frame 4, lane arbitration at most 2 and hfh_fanout 2. In scratch runs of delivery_perf alone, a limit of 512 bursts together with a 64-entry W queue brings the 16-ring delivery path to p99.9 19, while either change alone makes it worse. That needs the tracker and the W queue behind RAM wrappers and a wider WRITE_LIMIT.BURSTS field, which are not built. Traced in delivery_perf at 16 rings, slots are not what records wait for there: about 210 bursts are outstanding on average, the AW channel carries about 0.65 bursts and the W channel 0.87 beats per cycle, and of the cycles that ready rings wait, about 10,200 go to another ring taking the one AW of the cycle, 1,100 to writebacks, 970 to a full W queue and 300 to pacing. A ring's records arrive about 28 cycles apart, so they are seldom packed into one burst. Holding a ring's short burst while an earlier burst of the ring waits for the W channel brought the 16-ring path to p99.9 28 and max 31, with a 32-entry W queue as well to p99.9 28 and max 38, and made delivery_space_credit drop items from its nearly full 4 KiB ring, so it was taken back. After these two attempts the latency target is listed as missed.
 - Isolation: top_isolation grows the p99.9 latency of the unaffected channel and ring pairs from 374 to 386 cycles (12 against 8) with one channel holding a 20,000-message gap and one ring stopped, and its baseline is above 48 cycles. No other pair drops anything. The growth is in the same write slot wait (p99.9 356 without the faults, 365 with them), and every other stage is unchanged.
 - delivery_perf: the delivery path at 16 rings reaches p99.9 23 and max 26 cycles against the 19 of its budget rows. With WRITE_LIMIT at 64 bursts the block writes 50.98 bytes per cycle (130.5 Gb/s) against the 51.04 (130.7 Gb/s) that 64 bursts sustain with one cycle of turnaround (architecture specification, Budgets).
-- Timing before placement at 320 MHz (make synth-unit): hfh_regs meets it at +650 ps at full size. hfh_gap missed by 972 ps on this tree before its drain hold was registered (from subscription_i to the drain pick, 62 levels), and hfh_fanout by 638 ps before its lane chose the contiguity channel from the sweep register (from a lane's decide_sop_q to the queue's counts), and neither was timed after the change. Two input-to-output paths of hfh_gap cannot meet the even port split of syn/constraints.sdc, which leaves about 5 ps to logic between an input and an output: gap_cmd_i to gap_cmd_ready_o (-288 ps, 5 levels) and cell_link_i to cell_read_cell_o (-144 ps, 4 levels). hfh_seq (-2,328 ps in its classify stage when last timed, with a plan in doc/architecture.rst to split it into two stages with forwarding for back-to-back events of one channel, not built) and hfh_buf at the pnr size (-1,638 ps on the same-cycle quota answer and -936 ps inside) were not timed again, and neither were hfh_recov (+345 ps before its credit and RAM changes), hfh_sched (+1 ps), hfh_rx_parse and hfh_frame. hfh_ring meets it at the pnr size (+208 ps), and hfh_sched meets it after layout (below). The registered quota exchange between hfh_seq and hfh_buf is not built.
+- Timing before placement at 320 MHz (make synth-unit): hfh_regs meets it at +650 ps at full size. hfh_gap missed by 972 ps on this tree before its drain hold was registered (from subscription_i to the drain pick, 62 levels), and hfh_fanout by 638 ps before its lane chose the contiguity channel from the sweep register (from a lane's decide_sop_q to the queue's counts), and neither was timed after the change. Two input-to-output paths of hfh_gap cannot meet the even port split of syn/constraints.sdc, which leaves about 5 ps to logic between an input and an output: gap_cmd_i to gap_cmd_ready_o (-288 ps, 5 levels) and cell_link_i to cell_read_cell_o (-144 ps, 4 levels). hfh_seq (-2,328 ps in its classify stage when last timed, with a plan in doc/architecture.rst to split it into two stages with forwarding for back-to-back events of one channel, not built) and hfh_buf at the pnr size (-1,638 ps on the same-cycle quota answer and -936 ps inside) were not timed again, and neither were hfh_recov (+345 ps before its credit and RAM changes), hfh_sched (+1 ps), hfh_rx_parse and hfh_frame. hfh_ring met it at the pnr size (+208 ps) with four staging blocks per ring and has not been timed with eight, and hfh_sched meets it after layout (below). The registered quota exchange between hfh_seq and hfh_buf is not built.
 - Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50): hfh_rx_parse meets every layout rule with today's constraints, which time a unit's rst_ni from the synchronizer's release (doc/implementation.rst, Constraints). hfh_sched met them with the earlier constraints, and has no path from rst_ni to an output. The other eight units have not been laid out with today's RTL and constraints, so make pnr as a whole is listed as missed. The first attempt at hfh_rx_parse in this tree was stopped by the kernel for lack of memory in detailed routing and resumed from its global route.
 - Whole-block synthesis: `make synth` at full size has not finished in four attempts. The furthest, on this tree's predecessor, reached the optimization loop of the fine synthesis (synth -run fine:, after the large modules were kept as their own netlist modules) in 156 minutes at 6.7 GB, and was stopped to free the machine for the CI run. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes. At the pnr size the whole block synthesized in 82 minutes at 4.1 GB (make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f): 1,794,217 cells, 853 of them RAM macros, 426,062 um2. Its timing before placement fails by up to 150 ns, on paths from the reset synchronizer and from m_axi_i, whose nets drive tens of thousands of pins without the buffering that placement adds, so that figure says nothing of the logic depth. 96,737 endpoints fail.
 - Area: hfh_regs takes 188,775 cells before placement at full size (make synth-unit), down from 213,300: hfh_regs_channel 88,570, hfh_regs_stats 41,664, hfh_regs_global 29,936, hfh_regs_port 9,337 and 17,369 in the 17 RAM wrappers. About 60,000 of them hold the committed channel settings in flops at 4 cells a bit. doc/architecture.rst (hfh_regs) gives the plan field by field: the urgent kinds (32,768 cells) would move to a RAM copy in each hfh_fanout lane, and the arbitration mode, gap window and line timeout (8,704 cells) would travel with the commit to hfh_seq, which changes the ports of those units and is not built. The counter banks keep their view copies, because every statistics source can count in every cycle, so a read scheduled into idle cycles would have no bound.
@@ -173,7 +173,7 @@ Every figure below is from seed 1 unless it says otherwise.
 | formal proofs | every proof passes, bounded ones with their depth | missed: hfh_buf cell pool at 8 cells, 2 banks and 2 channels bounded at depth 7, hfh_ring publish rule at 1 data ring and 8 write slots bounded at depth 12, hfh_fanout positions, GAP ranges and whole packets at 2 channels and 2 rings bounded at depth 9, each passed (11 s, 52 s and 29 s in the last CI run); the hfh_buf link-write queue proof fails with an overflow trace at step 11 of 12 (listed as formal-buf-links); hfh_seq has no proof, and its delivery order checker runs in simulation in seq_order, which passes | formal |
 | mutants killed | 30 of 30, at most two waived | 34 rows for 10 units, all run by make mutants in CI: 30 drawn, M32 placed by hand on the forwarding compare of hfh_regs_stats, and M33 to M35 placed by hand to bring back the hfh_sched rows M07 to M09 of the earlier grant-based hfh_sched, whose lines are gone, with the same faults on the lines of today's hfh_sched that do those jobs; 27 killed (M33 and M35 by sched, M24 now by seq_judge), 5 proved equivalent on the current RTL by Yosys equiv_make, equiv_simple and equiv_induct, each proof run by make mutants with its row (M10, M15, M19, M30, M34), and 2 waived with their reasons (M06 argued from the code, M16 proved by a Yosys SAT miter that masks the append fields of hfh_gap_place while append_valid_o is low, which no specification declares); 0 survivors without cover | mutants |
 | line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.0% of lines and 97.0% of branches of rtl/ over every passing test, unit and top; 32 of 138 cover bins never hit in the last CI run | coverage |
-| timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree's predecessor; hfh_ring +208 ps at the pnr size; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
+| timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree's predecessor; hfh_ring +208 ps at the pnr size with four staging blocks per ring, not timed with eight; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
 | whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues). At the pnr size the block synthesized in 82 minutes at 4.1 GB with 1,794,217 cells, and its timing before placement fails by up to 150 ns on unbuffered reset and input nets | synth, synth-unit |
 | reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed for make pnr as a whole: hfh_rx_parse met it with today's constraints, 23,688 cells and 4 macros, 3,935 um2, every net routed, 0 DRC violations, setup +899 ps and hold +75 ps at WC, setup +1,133 ps and hold +14 ps at BC; hfh_sched met it with the earlier constraints, 20,750 cells, 2,327 um2, 0 DRC violations, setup +177 ps and hold +68 ps at WC, setup +958 ps and hold +31 ps at BC. The other eight units were not laid out | pnr-unit |
 | gate level, pnr-size netlist of the whole block | passes top_smoke, and leaves reset from x with every control output known | missed: the x-start check passes on the netlist cut to the fan-in of every valid, ready and irq output and the AXI4-Lite responses (1,259,890 of 1,795,070 cells kept by Yosys opt_clean), every checked bit 0 or 1 in the last cycle of reset and in the 64 cycles from the fourth after the release; top_smoke did not run on the netlist (Verilator stopped at 8.5 GB) | gate |
