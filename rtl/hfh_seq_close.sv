@@ -60,45 +60,38 @@ module hfh_seq_close
       // the channel was flushed while a heartbeat of a new id waited
       out.run    = '0;
       out.run_done = 1'b1;
-    end else if ((run_i.sync || run_i.fresh) && !st.synced && judged.sync_first != run_i.first) begin
-      // The other port's run held the packet's first messages. The channel synchronizes at
-      // message 0, and the next close event places the run above H.
-      out.state.carried        = 2'b01 << (run_i.line == LINE_B);
-      out.state.synced         = 1'b1;
-      out.state.session        = run_i.session;
-      out.state.epoch          = st.epoch + 8'd1;
-      out.state.expected       = judged.sync_first;
-      out.state.high           = judged.sync_first;
-      out.state.index          = '0;
-      out.state.heartbeat_done = 1'b0;
-      out.state.draining       = 1'b0;
-      out.state.gaps           = '0;
-      out.job_valid            = 1'b1;
-      out.emits_item           = 1'b1;
-      out.reinject_valid       = 1'b1;
     end else if ((run_i.sync || run_i.fresh) && !st.synced) begin
-      // first packet of the channel: SESSION, then the whole run drains
+      // First packet of the channel: SESSION, then the whole run drains. When the other port's
+      // run held the packet's first messages, the channel synchronizes at message 0 instead, and
+      // the next close event places the run above H.
       out.state.carried        = 2'b01 << (run_i.line == LINE_B);
       out.state.synced         = 1'b1;
       out.state.session        = run_i.session;
       out.state.epoch          = st.epoch + 8'd1;
-      out.state.expected       = judged.close_after;
-      out.state.high           = judged.close_after;
       out.state.index          = '0;
       out.state.heartbeat_done = 1'b0;
-      out.state.draining       = 1'b1;
       out.state.gaps           = '0;
       out.job_valid            = 1'b1;
       out.emits_item           = 1'b1;
-      out.command_valid[0]     = 1'b1;
-      out.command[0].op        = GAP_COMMIT;
-      out.command[0].place     = PLACE_DRAIN;
-      out.command[0].first     = '0;
-      out.command[0].last      = ProvisionalW'(run_i.count - RunCountW'(1));
-      out.command[0].position  = run_i.first;
-      out.command[0].epoch     = st.epoch + 8'd1;
-      out.run                  = '0;
-      out.run_done             = 1'b1;
+      if (judged.sync_first != run_i.first) begin
+        out.state.expected = judged.sync_first;
+        out.state.high     = judged.sync_first;
+        out.state.draining = 1'b0;
+        out.reinject_valid = 1'b1;
+      end else begin
+        out.state.expected      = judged.close_after;
+        out.state.high          = judged.close_after;
+        out.state.draining      = 1'b1;
+        out.command_valid[0]    = 1'b1;
+        out.command[0].op       = GAP_COMMIT;
+        out.command[0].place    = PLACE_DRAIN;
+        out.command[0].first    = '0;
+        out.command[0].last     = ProvisionalW'(run_i.count - RunCountW'(1));
+        out.command[0].position = run_i.first;
+        out.command[0].epoch    = st.epoch + 8'd1;
+        out.run                 = '0;
+        out.run_done            = 1'b1;
+      end
     end else if (run_i.fresh && run_i.session != st.session && !pending_close) begin
       // a run of a third id during the hold is stale
       out.command_valid[0] = !run_i.heartbeat;

@@ -120,11 +120,15 @@ module hfh_seq_judge
   // port's open run holds its position, so both lines never take cells for one position. The
   // port's own run keeps taking its packet, because a skipped position would refuse the rest.
   assign other_holds = is_port && !run_active && message.kind == KIND_MESSAGE
-      && other_run_i.open && other_run_i.count != '0 && other_run_i.channel == event_i.channel
-      && other_run_i.session == message.session
-      && (packet_mode_i ? (message.position & mask_i) == other_run_i.first
-        : ((message.position - other_run_i.first) & mask_i) < PositionW'(other_run_i.count))
-      && (!st.synced || fresh_id || (message.session == st.session && region == REGION_ABOVE));
+      && other_run_i.channel == event_i.channel && other_run_i.session == message.session
+      && run_holds(
+      other_run_i.open,
+      other_run_i.count,
+      other_run_i.first,
+      message.position,
+      mask_i,
+      packet_mode_i
+  ) && (!st.synced || fresh_id || (message.session == st.session && region == REGION_ABOVE));
 
   assign recovery_dup = message.line == LINE_R && (!(region inside {REGION_AT_E, REGION_BOTTOM,
       REGION_JOIN, REGION_TOP, REGION_SPLIT}) || (region == REGION_AT_E && off_high == '0));

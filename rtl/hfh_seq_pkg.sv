@@ -303,6 +303,16 @@ package hfh_seq_pkg;
     return distance != '0 && (distance & ~(mask >> 1)) == '0;
   endfunction
 
+  // an open run holds a position: its packet in packet sequencing, its consecutive positions from
+  // first otherwise
+  function automatic logic run_holds(
+      input logic open, input logic [RunCountW-1:0] count,
+      input logic [hfh_pkg::PositionW-1:0] first, input logic [hfh_pkg::PositionW-1:0] position,
+      input logic [hfh_pkg::PositionW-1:0] mask, input logic packet_mode);
+    return open && count != '0 && (packet_mode ? (position & mask) == first
+        : ((position - first) & mask) < hfh_pkg::PositionW'(count));
+  endfunction
+
   // stamp a older than stamp b
   function automatic logic stamp_older(input logic [hfh_pkg::StampW-1:0] a,
                                        input logic [hfh_pkg::StampW-1:0] b);
