@@ -135,10 +135,13 @@ Constraints
 -----------
 
 The same constraints apply to a unit top and to hfh. Every unit data input comes from another
-unit, so the period of a path that crosses a unit port is split evenly between the two sides. A
-unit that meets its constraints then meets the period at the top for every path across its ports,
-as long as the unit on the other side meets its own. A path that passes straight from a data input
-to an output is left with no time under this split and is always reported.
+unit, so the period of a path that crosses a unit port is split between the two sides. A unit that
+meets its constraints then meets the period at the top for every path across its ports, as long as
+the unit on the other side meets its own. The split is even, except on the one-cycle paths between
+hfh_seq, hfh_gap and hfh_buf, whose ports take the ready times of the timing budget in the
+architecture specification (hfh_buf, Timing budget) as the receiver's input delay and the period
+less the ready time as the driver's output delay. A path that passes straight from an evenly split
+data input to an evenly split output is left with no time and is always reported.
 
 =======================  ===========================================  =====================================================================
 Constraint               Value                                        Reason
@@ -146,6 +149,8 @@ Constraint               Value                                        Reason
 clock core_clock         clk_i, 3,125 ps                              the 320 MHz core clock
 maximum input delay      1,560 ps on every data input                 the logic in front of the port in the driving unit, half the period
 maximum output delay     1,560 ps on every output                     the logic behind the port in the receiving unit, half the period
+budgeted ports           ready time as input delay, 3,125 ps less it  the split of the one-cycle paths between hfh_seq, hfh_gap and
+                         as output delay, hfh_seq, hfh_gap, hfh_buf   hfh_buf that the architecture specification gives
 minimum input delay      30 ps on every data input                    the earliest change, which the driving unit's minimum output delay holds it to
 minimum output delay     -30 ps on every output                       the output holds 30 ps after the edge, about the hold time of an ASAP7 flop at the BC corner
 driving cell             BUFx2_ASAP7_75t_R on data inputs             a realistic input slew

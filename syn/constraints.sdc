@@ -31,6 +31,43 @@ set_output_delay -clock core_clock -min [expr {-$io_min_delay}] [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
+# one-cycle paths between hfh_seq, hfh_gap and hfh_buf
+# These units share the period of the paths between them by the timing budget of the architecture
+# specification (hfh_buf, Timing budget) instead of the even split. A signal must be stable at its
+# ready time, which is the receiver's input delay, and the driver gets the period less it as its
+# output delay.
+set ready_times {
+  hfh_seq {
+    quota_o 400 quota_valid_o 2000 quota_grant_i 2325
+    hold_valid_o 600 gap_cmd_valid_o 600 gap_cmd_o 600 gap_cmd_ready_i 1000
+  }
+  hfh_gap {
+    hold_valid_i 600 gap_cmd_valid_i 600 gap_cmd_i 600 gap_cmd_ready_o 1000
+    cell_write_valid_o 300 cell_write_o 1000 link_write_valid_o 1000 link_write_o 1000
+    cell_write_cell_i 800 cell_link_i 800
+    cell_read_valid_o 1100 cell_read_cell_o 1100 cell_read_ready_i 1500
+  }
+  hfh_buf {
+    quota_i 400 quota_valid_i 2000 quota_grant_o 2325
+    cell_write_valid_i 300 cell_write_i 1000 link_write_valid_i 1000 link_write_i 1000
+    cell_write_cell_o 800 cell_link_o 800
+    cell_read_valid_i 1100 cell_read_cell_i 1100 cell_read_ready_o 1500
+  }
+}
+if {[info exists ::env(DESIGN_NAME)] && [dict exists $ready_times $::env(DESIGN_NAME)]} {
+  dict for {name ready} [dict get $ready_times $::env(DESIGN_NAME)] {
+    set ports [get_ports -quiet [list $name ${name}\[*]]
+    if {[llength $ports] == 0} {
+      error "constraints.sdc: $::env(DESIGN_NAME) has no port $name of the timing budget"
+    }
+    if {[get_property [lindex $ports 0] direction] eq "input"} {
+      set_input_delay -clock core_clock -max $ready $ports
+    } else {
+      set_output_delay -clock core_clock -max [expr {$clk_period - $ready}] $ports
+    }
+  }
+}
+
 # reset from the synchronizer
 # In the block a unit's rst_ni is the output of the last flop of hfh_reset_sync, not a path from
 # another unit's logic, so it gets the clock-to-output of that flop and the top's share of the
