@@ -50,7 +50,6 @@ module hfh_tb_write_rate #(
   int aw_cycle[$];
   int beat_owner[$];
   longint burst_bytes[$];
-  int data_beats = 0;
 
   always @(negedge bench.clk) begin
     if (bench.rst_n) begin
@@ -66,7 +65,6 @@ module hfh_tb_write_rate #(
         if (beat_owner.size() == 0) bench.fail("W beat without an AW");
         owner = beat_owner.pop_front();
         burst_bytes[owner] += longint'($countones(bench.m_axi_req.w.strb));
-        data_beats++;
       end
     end
   end
@@ -105,16 +103,17 @@ module hfh_tb_write_rate #(
     bench.wait_cycles(Warmup);
 
     first = aw_count;
-    while (aw_count < first + Rounds * RoundBursts + 1) bench.wait_cycles(1);
-    while (data_beats < aw_count) bench.wait_cycles(1);
+    last  = first + Rounds * RoundBursts;
+    while (aw_count < last + 1) bench.wait_cycles(1);
+
+    // wait for the last W beats of the window, which trail their AW handshakes
+    while (beat_owner.size() > 0 && beat_owner[0] < last) bench.wait_cycles(1);
     traffic_on = 0;
 
     total = 0;
-    for (int burst = first; burst < first + Rounds * RoundBursts; burst++)
-      total += burst_bytes[burst];
-    last = first + Rounds * RoundBursts;
+    for (int burst = first; burst < last; burst++) total += burst_bytes[burst];
     cycles_per_round = real'(aw_cycle[last] - aw_cycle[first]) / real'(Rounds);
-    bytes_per_cycle = real'(total) / real'(aw_cycle[last] - aw_cycle[first]);
+    bytes_per_cycle  = real'(total) / real'(aw_cycle[last] - aw_cycle[first]);
     $display("%0d rings, %s: %0.2f cycles per round of %0d bursts, %0.2f bytes per cycle",
              DataRings, name, cycles_per_round, RoundBursts, bytes_per_cycle);
 
