@@ -43,7 +43,7 @@ The top level hfh is built with every unit and runs end to end: a message travel
 | hfh_fanout | fanout, fanout_smoke | pass |
 | hfh_sched | sched, sched_smoke | pass |
 | hfh_ring | ring, ring_smoke | pass |
-| hfh_delivery | delivery_cut_packet, delivery_publish_urgent, delivery_space_credit, delivery_threshold_floor, delivery_fairness, delivery_perf, delivery_write_rate | delivery_perf and delivery_write_rate are listed as known failing, the others pass |
+| hfh_delivery | delivery_cut_packet, delivery_publish_urgent, delivery_space_credit, delivery_threshold_floor, delivery_fairness, delivery_perf, delivery_write_rate | delivery_perf is listed as known failing, the others pass |
 | hfh (whole block), traffic and delivery | top_smoke, top_multi, top_ab_split, top_heartbeat_gap, top_packet_seq, top_ring_end, top_random, top_reset, top_back_to_back, top_long_short, top_overload, top_urgent_overload, top_latency, top_latency_frames, top_write_rate, top_fairness, top_config_change | top_latency and top_latency_frames are listed as known failing, the others pass |
 | hfh, sequencing and sessions | top_session, top_session_hold, top_session_straddle, seq_corrupted_session_frame, seq_session_lagging_line, seq_start_across_session_change, seq_forward_write_back, seq_drain_stranded_append, seq_provisional_both_lines, seq_packet_abort_at_e, seq_packet_abort_in_gap | seq_packet_abort_in_gap is listed as known failing, the others pass |
 | hfh, reorder buffer and gaps | gap_ab_loss, gap_exhaust, gap_review, gap_drain_report_after_output, top_drain_append, top_drain_pause, top_packet_mode, top_quota_change, top_quota_lower, top_reset_cells | pass |
@@ -80,7 +80,7 @@ make lint test elab
 | pnr-unit | the same for one module, `UNIT=<module>` |
 | gate | runs top_smoke with Verilator on the hfh netlist of `make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f` (or `GATE_NETLIST`) with the ASAP7 cell models and the macro models of syn/models, and checks in Icarus that the netlist, started from x and cut to the fan-in of the checked outputs, leaves reset with every valid, ready and irq output and the AXI4-Lite responses at 0 or 1; fails on a missing netlist, model or result (outside CI); `GATE_UNIT=<module>` runs the x-start check alone on a unit |
 | gate-smoke-rtl | the same top_smoke build from rtl/ at the configuration of `GATE_FILELIST` |
-| top-pnr | builds tb_top from rtl/ at the configuration of rtl/hfh_pnr.f in build/top_pnr and runs the one top-level test named by `TOP_TEST` (outside CI, not run yet) |
+| top-pnr | builds tb_top from rtl/ at the configuration of rtl/hfh_pnr.f in build/top_pnr and runs the one top-level test named by `TOP_TEST` (outside CI) |
 | clean | removes build/ |
 
 The shipped builds are rtl/hfh_full.f (the full configuration) and rtl/hfh_pnr.f (16 channels, 4 rings and 1,024 cells, selected by `HFH_PNR`). Both include the shared list rtl/hfh.f. A module that nothing instantiates is linted and elaborated as a top of its own, so every unit is checked before the top level exists.
@@ -117,14 +117,14 @@ Features not complete:
 
 Failing tests, listed in dv/known_failing.txt:
 
-- delivery_perf (figures latency-16-rings and write-limit-rate), delivery_write_rate (write-limit-rate), top_latency (latency), top_latency_frames (latency) and top_isolation (latency and latency-growth): the misses below. They run in `make test` and fail it on anything else.
+- delivery_perf (figures latency-16-rings and write-limit-rate), top_latency (latency), top_latency_frames (latency) and top_isolation (latency and latency-growth): the misses below. They run in `make test` and fail it on anything else.
 - seq_packet_abort_in_gap (failed-at:line-copy-released-messages): the packet-sequencing defect below. It is excused only when it stops at that check, so its recovery-copy cases behind it have not run on the RTL.
 - formal-buf-links: the link-write queue overflow above, listed the same way for make formal.
 - gate-smoke: top_smoke on the synthesized netlist, whose Verilator build ran out of the memory allowed to it (above).
 
 Targets not met and open design points:
 
-- Sustained write rate: met at the top level at full size (top_write_rate, 321.0 cycles per round of 64 bursts, 51.04 bytes per cycle, with WRITE_LIMIT at 64 bursts and with a host that takes 64). Through hfh_delivery alone, with records of one 900- to 1,400-byte message each, a round also takes 321.00 cycles at 16 and at 4 rings, but its bursts carry 51.02 bytes per cycle against 51.04, about 150 bytes short of whole blocks over the 24 rounds, not traced (delivery_write_rate), and delivery_perf's mix writes 50.98 bytes per cycle with WRITE_LIMIT at 64 bursts. The pnr size has not been measured at the top level (make top-pnr has not run).
+- Sustained write rate: met at the top level at both sizes (top_write_rate, 321.0 cycles per round of 64 bursts, 51.04 bytes per cycle, with WRITE_LIMIT at 64 bursts and with a host that takes 64, at 16 rings by make test and at 4 rings by `make top-pnr TOP_TEST=top_write_rate`), and through hfh_delivery alone with records of one 900- to 1,400-byte message each (delivery_write_rate, 321.00 cycles per round and 51.04 bytes per cycle at 16 and at 4 rings). delivery_perf's mix writes 50.98 bytes per cycle with WRITE_LIMIT at 64 bursts over its 40,000-cycle window. Traced in a scratch copy of that test, every round of its window takes 321 cycles and every data burst carries 256 bytes, but four one-beat writebacks of the publish at half full each take a write slot for a round, and the window covers about 124.6 rounds, so the figure moves with where the rounds fall (51.00 over 40,400 cycles). Its check of 131 Gb/s with the host accepting 64 bursts depends on the window in the same way: started 400 cycles later, the scratch copy read 51.14 bytes per cycle (130.9 Gb/s), which would fail it.
 - Latency with full frames: top_latency_frames misses 48 cycles at 80% load of frames of sixty 24-byte messages on 16 channels with one ring each (seed 1: p50 24, p99.9 213, max 218 cycles over 16 rings, no ring drop). The stage monitor puts the tail in hfh_seq (p99.9 154) and hfh_sched (p99.9 110), and hfh_ring to AW has p99.9 20. The 4-ring figure has not been measured.
 - Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings). The stage monitor of the test traces every record and puts the tail in hfh_ring's wait for a write slot: the stage from the hfh_sched choice to the AW handshake has p99.9 372 cycles at 16 rings and 317 at 4, while up to 250 of the 256 bursts are outstanding with a mean of 213 at the AW handshake. At 16 rings hfh_seq (p99.9 141) and hfh_sched (p99.9 116) also wait, which follows from the backlog behind the slots. hfh_rx_parse takes 5 to 7 cycles, hfh_frame 4, lane arbitration at most 2 and hfh_fanout 2. In scratch runs of delivery_perf alone, a limit of 512 bursts together with a 64-entry W queue brings the 16-ring delivery path to p99.9 19, while either change alone makes it worse. That needs the tracker and the W queue behind RAM wrappers and a wider WRITE_LIMIT.BURSTS field, which are not built. Traced in delivery_perf at 16 rings, slots are not what records wait for there: about 210 bursts are outstanding on average, the AW channel carries about 0.65 bursts and the W channel 0.87 beats per cycle, and of the cycles that ready rings wait, about 10,200 go to another ring taking the one AW of the cycle, 1,100 to writebacks, 970 to a full W queue and 300 to pacing. A ring's records arrive about 28 cycles apart, so they are seldom packed into one burst. Holding a ring's short burst while an earlier burst of the ring waits for the W channel brought the 16-ring path to p99.9 28 and max 31, with a 32-entry W queue as well to p99.9 28 and max 38, and made delivery_space_credit drop items from its nearly full 4 KiB ring, so it was taken back. After these two attempts the latency target is listed as missed.
 - Isolation: top_isolation grows the p99.9 latency of the unaffected channel and ring pairs from 374 to 386 cycles (12 against 8) with one channel holding a 20,000-message gap and one ring stopped, and its baseline is above 48 cycles. No other pair drops anything. The growth is in the same write slot wait (p99.9 356 without the faults, 365 with them), and every other stage is unchanged.
@@ -163,7 +163,7 @@ Every figure below is from seed 1 unless it says otherwise.
 | isolation, one channel with a 20,000-message gap and one ring stopped | no drop elsewhere, 99.9th-percentile latency grows by at most 8 cycles | missed: no drop elsewhere, p99.9 of the other pairs 374 cycles without the fault and 386 with it (12 cycles), 50,400 records each at about 58% load (top_isolation) | test |
 | recovery, 1% independent packet loss per line | every message exactly once, in order, no gap record | met: 100,000 messages over 32 channels, 213 packets lost on line A and 231 on line B, 57 requests, 0 timeouts, 286 messages recovered, every message delivered once and in order, no GAP record (top_recovery) | test |
 | recovery of many gaps at once, 32 channels losing one packet on both lines, 3 us responses | at least 16 requests outstanding | met: 32 requests, 32 outstanding at the peak, no timeout, every message once and in order, no GAP record (recov_many_outstanding) | test |
-| sustained write rate, 64 outstanding four-beat bursts at 1 us write latency | 131 Gb/s (51.2 bytes per cycle) with the host accepting 64 bursts; 130.7 Gb/s (51.04 bytes per cycle) with WRITE_LIMIT at 64 bursts, which allows one cycle of turnaround | met at the top level at full size: 321.0 cycles per round of 64 bursts, 51.04 bytes per cycle (130.7 Gb/s) at 16 rings in write-combining mode, with WRITE_LIMIT at 64 bursts and with the host taking 64 (top_write_rate); through hfh_delivery alone met with the host accepting 64 bursts, 51.17 bytes per cycle (131.0 Gb/s), missed with WRITE_LIMIT at 64 bursts, 50.98 bytes per cycle (130.5 Gb/s), 60.23 bytes per cycle (154.2 Gb/s) with no limit but the block's own (delivery_perf); with long records 51.02 at 16 and at 4 rings (delivery_write_rate) | test |
+| sustained write rate, 64 outstanding four-beat bursts at 1 us write latency | 131 Gb/s (51.2 bytes per cycle) with the host accepting 64 bursts; 130.7 Gb/s (51.04 bytes per cycle) with WRITE_LIMIT at 64 bursts, which allows one cycle of turnaround | met at the top level: 321.0 cycles per round of 64 bursts, 51.04 bytes per cycle (130.7 Gb/s) in write-combining mode, with WRITE_LIMIT at 64 bursts and with the host taking 64, at 16 rings (top_write_rate) and at 4 rings (top_write_rate by top-pnr); through hfh_delivery alone with long records 321.00 cycles per round and 51.04 at 16 and at 4 rings (delivery_write_rate); delivery_perf's mix met with the host accepting 64 bursts, 51.17 bytes per cycle (131.0 Gb/s), missed with WRITE_LIMIT at 64 bursts, 50.98 bytes per cycle (130.5 Gb/s), where writebacks take slots, 60.23 bytes per cycle (154.2 Gb/s) with no limit but the block's own | test, top-pnr |
 | delivery path latency, lane input to AW handshake, 80% load of 48-byte records | 19 cycles of budget rows plus queueing | p50 7, p99.9 12, max 16 over 4 rings; missed at 16 rings: p50 7, p99.9 23, max 26 (delivery_perf) | test |
 | drain rate of a long held run while its port pair carries 24-byte messages | no figure set | 0.630 items per cycle (gap_review) | test |
 | overload, four rings of one hot channel with WRITE_LIMIT at 64 bursts | load shed at delivery, no sequencing loss | 31.36 record bytes per cycle, every drop named by a delivery GAP record (top_overload) | test |
