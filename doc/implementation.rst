@@ -143,6 +143,13 @@ architecture specification (hfh_buf, Timing budget) as the receiver's input dela
 less the ready time as the driver's output delay. A path that passes straight from an evenly split
 data input to an evenly split output is left with no time and is always reported.
 
+Port delays count from the clock's arrival at one flop of the unit (the reference pin), because at
+the top the unit on the other side of a port is clocked by the same balanced tree. Before the clock
+tree is built that arrival is the ideal edge. Once the flow has built the unit's tree it is the
+unit's insertion delay, so an input is not taken to change before the unit's own flops are clocked,
+which would call for a hold buffer on every input path, and an output is not charged with the
+insertion delay that the receiving flop also has.
+
 =======================  ===========================================  =====================================================================
 Constraint               Value                                        Reason
 =======================  ===========================================  =====================================================================

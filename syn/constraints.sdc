@@ -24,10 +24,24 @@ foreach port [all_inputs -no_clocks] {
 set io_max_delay 1560
 set io_min_delay 30
 
-set_input_delay -clock core_clock -max $io_max_delay $data_inputs
-set_input_delay -clock core_clock -min $io_min_delay $data_inputs
-set_output_delay -clock core_clock -max $io_max_delay [all_outputs]
-set_output_delay -clock core_clock -min [expr {-$io_min_delay}] [all_outputs]
+# At the top the unit on the other side of a port is clocked by the same balanced tree, so port
+# delays count from the clock's arrival at a flop of this unit. That is its insertion delay once
+# the flow has built the tree, and the ideal edge before.
+set reference {}
+set reference_name {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set name [get_full_name $pin]
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]] &&
+      ($reference_name eq {} || [string compare $name $reference_name] < 0)} {
+    set reference_name $name
+    set reference [list -reference_pin $pin]
+  }
+}
+
+set_input_delay -clock core_clock -max $io_max_delay {*}$reference $data_inputs
+set_input_delay -clock core_clock -min $io_min_delay {*}$reference $data_inputs
+set_output_delay -clock core_clock -max $io_max_delay {*}$reference [all_outputs]
+set_output_delay -clock core_clock -min [expr {-$io_min_delay}] {*}$reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
@@ -61,9 +75,9 @@ if {[info exists ::env(DESIGN_NAME)] && [dict exists $ready_times $::env(DESIGN_
       error "constraints.sdc: $::env(DESIGN_NAME) has no port $name of the timing budget"
     }
     if {[get_property [lindex $ports 0] direction] eq "input"} {
-      set_input_delay -clock core_clock -max $ready $ports
+      set_input_delay -clock core_clock -max $ready {*}$reference $ports
     } else {
-      set_output_delay -clock core_clock -max [expr {$clk_period - $ready}] $ports
+      set_output_delay -clock core_clock -max [expr {$clk_period - $ready}] {*}$reference $ports
     }
   }
 }
@@ -76,8 +90,8 @@ if {[info exists ::env(DESIGN_NAME)] && [dict exists $ready_times $::env(DESIGN_
 # rst_ni gates.
 set reset_max_delay 300
 if {[llength $reset_inputs] > 0} {
-  set_input_delay -clock core_clock -max $reset_max_delay $reset_inputs
-  set_input_delay -clock core_clock -min $io_min_delay $reset_inputs
+  set_input_delay -clock core_clock -max $reset_max_delay {*}$reference $reset_inputs
+  set_input_delay -clock core_clock -min $io_min_delay {*}$reference $reset_inputs
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_inputs
 }
 
