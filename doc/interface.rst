@@ -626,7 +626,8 @@ With a profile that counts packets, positions are packet numbers. First arrival
 is judged per packet, gaps and GAP records name packet numbers, and a packet
 that was cut short on the winning line is completed by index from the other line
 or by recovery. A quota refusal inside a packet discards the messages of that
-packet held so far, so the packet number stays missing and is recovered whole.
+copy held so far, so the packet number stays missing and is recovered whole, or
+completed by index where an earlier copy left part of it held (see below).
 
 Within packet E the messages are delivered in index order. A message of packet
 E whose index lies above the next expected index is refused and counted in
@@ -653,6 +654,24 @@ follows the delivered messages of packet E and names the gap's range [E, *b*],
 E moves to *b* + 1 with the index at 0, and later messages of packet E are
 duplicates. A gap that covers only a partly delivered packet E does not
 increment GAPS, because it only bounds the wait for a packet that has started.
+
+A packet inside a gap leaves the gap only when its last message is held. When a
+copy of a packet of the current session inside a gap ends in error after
+releasing at least one message, from line A, line B or line R, the released
+messages are held and stand, and the packet's position stays inside a gap as
+that gap's first position, with the index after the last held message as the
+packet's next expected index. Where the position lay above the gap's first
+position, the gap splits below it, as for any message inside a gap. A split
+that would need a fifth gap refuses the released messages, which are counted in
+REFUSED, and the packet stays missing whole. A later copy of the packet from any
+line completes it by index. Its messages below the next expected index are
+duplicates and are counted in DUP_A, DUP_B or DUP_R, and the rest are held as
+above, so a copy that ends the packet closes the position and one that ends in
+error again raises the next expected index. Once the gaps below it have closed,
+the held messages are delivered and the packet is partly delivered at E, with
+the gap still covering it. The rest is then completed by index or recovered as
+for packet E above, and a GAP record that names the packet lost follows its
+delivered messages.
 
 Every record of the channel that sequencing releases carries the
 packet-sequencing flag, and message records carry their index.
