@@ -200,7 +200,8 @@ module hfh_seq_arb
           && (!head_q[p].first_in_packet || !copy[p].valid
           || head_q[p].session != copy[p].session))
           || (head_q[p].kind == KIND_HEARTBEAT && head_q[p].line != LINE_R && copy[p].valid
-          && head_q[p].session != copy[p].session);
+          && head_q[p].session != copy[p].session)
+          || (head_q[p].aborted && head_q[p].packet_mode);
     end
   end
 
@@ -281,12 +282,14 @@ module hfh_seq_arb
     end
   end
 
-  // A packet-sequenced line R packet of several messages closes in a follow-up event, which the
-  // recovery input waits for, and it waits for the close of a port's packet of its channel.
+  // A packet-sequenced line R packet of several messages, or an aborted one, closes in a follow-up
+  // event, which the recovery input waits for, and it waits for the close of a port's packet of
+  // its channel.
   assign recovery_waits = (blocked_q[0] && blocked_channel_q[0] == recovery_desc_i.channel)
       || (blocked_q[1] && blocked_channel_q[1] == recovery_desc_i.channel);
-  assign recovery_blocks = recovery_desc_i.kind == KIND_MESSAGE && recovery_desc_i.packet_mode
-      && recovery_desc_i.last_in_packet && !recovery_desc_i.first_in_packet;
+  assign recovery_blocks = recovery_desc_i.packet_mode && ((recovery_desc_i.kind == KIND_MESSAGE
+      && recovery_desc_i.last_in_packet && !recovery_desc_i.first_in_packet)
+      || recovery_desc_i.aborted);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -75,6 +75,8 @@ module hfh_seq_classify
   hfh_gap_cmd_t                 effect             [2];
   judge_t                       judged;
   logic                         kick;
+  // the close of an aborted run keeps its messages in the gap that its packet stays in
+  logic                         partial;
 
   // outputs of the event, before and after the kinds that are no message
   outcome_t                     base;
@@ -137,6 +139,8 @@ module hfh_seq_classify
   assign open_state = !open_skip || pending_close ? GAP_WAITING
       : settings_i.recovery == RECOVER_NONE ? GAP_LOST : GAP_REQUESTED;
 
+  assign partial = event_i.kind == EV_CLOSE && run_i.aborted && !run_i.ends;
+
   always_comb begin
     piece_c  = message.position & mask_i;
     piece_q  = message.position & mask_i;
@@ -161,12 +165,15 @@ module hfh_seq_classify
       .first_i       (piece_c),
       .last_i        (piece_q),
       .top_i         (open_top),
+      .partial_i     (partial),
+      .next_index_i  (run_i.count),
       .open_state_i  (open_state),
       .gap_window_i  (settings_i.gap_window),
       .tick_count_i  (tick_count_i),
       .pending_i     (pending_close),
       .bank_i        (cs_bank),
       .region_o      (piece.region),
+      .held_o        (piece.held),
       .length_o      (piece.length),
       .ok_o          (piece.ok),
       .place_o       (piece.place),

@@ -126,12 +126,22 @@ module hfh_seq_close
             end
           end
           REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT: begin
-            if (judged.close_index != '0 || !run_i.ends) begin
+            // the messages below the index that the gap holds for its first packet are duplicates
+            if (run_i.index != '0 || !(run_i.ends || run_i.aborted)) begin
               close_free   = 1'b1;
               close_refuse = 1'b1;
+            end else if (judged.close_index < IndexW'(piece.held)) begin
+              taken        = judged.close_below;
+              close_free   = 1'b1;
+              close_refuse = 1'b0;
             end
           end
           default: begin
+            // an aborted run never joins the tail, where its packet would pass for whole
+            if (run_i.aborted) begin
+              close_free   = 1'b1;
+              close_refuse = 1'b0;
+            end
           end
         endcase
       end
@@ -161,7 +171,6 @@ module hfh_seq_close
         out.command[0].slot_next = {cs_bank, piece.slot_next};
         if (piece.region == REGION_AT_E) begin
           out.state.draining = 1'b1;
-          out.state.index    = '0;
           out.placed_drain   = 1'b1;
         end
         for (int unsigned k = 0; k < 2; k++) begin
@@ -172,7 +181,7 @@ module hfh_seq_close
         out.recov_valid = piece.recov_valid;
         out.recov       = piece.recov;
       end
-      if (run_i.line != LINE_R) begin
+      if (run_i.line != LINE_R && !run_i.aborted) begin
         out.state.carried[run_i.line==LINE_B] = 1'b1;
       end
       out.run.cursor = run_i.cursor + taken;

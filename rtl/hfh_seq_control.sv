@@ -45,9 +45,12 @@ module hfh_seq_control
   assign high     = st.high;
   assign after    = (st.gaps[0].last + One) & mask_i;
 
-  // the position after the run behind the head gap
+  // the position after the run behind the head gap, and the index of that packet which the run
+  // holds up to
   logic [PositionW-1:0] next;
+  logic [   IndexW-1:0] next_index;
   assign next = st.gaps[1].valid ? st.gaps[1].first : high;
+  assign next_index = st.gaps[1].valid ? IndexW'(st.gaps[1].index) : '0;
 
   // gaps taken over from the pending bank start their windows one per follow-up event
   logic            dormant_found;
@@ -156,6 +159,7 @@ module hfh_seq_control
             ns.cutting       = 1'b0;
             ns.expected      = st.cut;
             ns.gaps[0].first = st.cut;
+            ns.gaps[0].index = '0;
           end else begin
             ns.gaps            = remove_gap(st.gaps, 0);
             command_valid_o[1] = 1'b1;
@@ -166,8 +170,11 @@ module hfh_seq_control
             recov_o.slot       = st.gaps[0].slot;
             recov_o.first      = st.gaps[0].first;
             recov_o.last       = st.gaps[0].last;
-            if (!position_below(st.cut, next, mask_i)) begin
-              command_valid_o[0] = next != after;
+            // a run that ends with the start of packet q + 1 drains it
+            if (!position_below(
+                    st.cut, next, mask_i
+                ) && !(next == st.cut && next_index != '0)) begin
+              command_valid_o[0] = next != after || next_index != '0;
               command_o[0].op    = GAP_DISCARD;
               command_o[0].place = PLACE_APPEND;
               command_o[0].slot  = {st.bank, st.gaps[0].slot};
@@ -182,6 +189,7 @@ module hfh_seq_control
               // the drain walks them and the rest drains from E = q + 1.
               ns.cutting            = 1'b0;
               ns.expected           = next;
+              ns.index              = next_index;
               ns.draining           = 1'b1;
               command_valid_o[0]    = 1'b1;
               command_o[0].op       = GAP_DRAIN;
@@ -196,10 +204,10 @@ module hfh_seq_control
           // it is lost with the gap and its later messages are duplicates.
           emits_item_o      = 1'b1;
           ns.gaps           = remove_gap(st.gaps, 0);
-          ns.expected       = st.gaps[1].valid ? st.gaps[1].first : high;
-          ns.index          = '0;
+          ns.expected       = next;
+          ns.index          = next_index;
           ns.heartbeat_done = 1'b0;
-          if (ns.expected != after) begin
+          if (ns.expected != after || ns.index != '0) begin
             ns.draining           = 1'b1;
             command_valid_o[0]    = 1'b1;
             command_o[0].op       = GAP_DRAIN;

@@ -146,7 +146,8 @@ module hfh_seq_judge
       end
       REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT: begin
         packet_action = message.index != '0 ? PACKET_REFUSE
-            : message.last_in_packet ? PACKET_PIECE : PACKET_RUN;
+            : !message.last_in_packet ? PACKET_RUN
+            : piece_i.held != '0 ? PACKET_DUP : PACKET_PIECE;
       end
       REGION_ABOVE: begin
         packet_action = message.index != '0 ? PACKET_REFUSE
@@ -167,7 +168,8 @@ module hfh_seq_judge
   // specification counts no gap there.
   assign gap_counted = !(cs.index != '0 && ((open_top_i - cs.expected) & mask_i) == One);
 
-  // the close of a packet-sequenced run: messages below the index of E are duplicates
+  // The close of a packet-sequenced run: messages below the index of E, or below the index that
+  // a gap holds for its first packet, are duplicates.
   assign close_index = run_i.index + IndexW'(run_i.cursor);
   assign close_left = run_i.count - run_i.cursor;
   assign close_after = packet_mode_i ? (run_i.first + One) & mask_i
@@ -176,9 +178,11 @@ module hfh_seq_judge
   assign sync_first = packet_mode_i ? run_i.first : (run_i.first - PositionW'(run_i.index)) & mask_i;
 
   always_comb begin
+    logic [IndexW-1:0] floor;
+    floor = region == REGION_AT_E ? cs.index : IndexW'(piece_i.held);
     close_below = close_left;
-    if (cs.index - close_index < IndexW'(close_left)) begin
-      close_below = RunCountW'(cs.index - close_index);
+    if (floor - close_index < IndexW'(close_left)) begin
+      close_below = RunCountW'(floor - close_index);
     end
   end
 

@@ -43,6 +43,16 @@ module hfh_seq_message
   assign piece    = piece_i;
   assign judged   = judge_i;
 
+  // An aborted packet of the current session inside a gap, or at E under the head gap, keeps the
+  // messages that its run holds from index 0.
+  logic keep_run;
+  assign keep_run = packet_mode_i && st.synced && run_i.open && run_i.count != '0
+      && !run_i.refusing && !run_i.sync && !run_i.fresh && !run_i.heartbeat
+      && run_i.channel == event_i.channel && run_i.session == st.session && run_i.index == '0
+      && (message.position & mask_i) == run_i.first
+      && (piece.region inside {REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT}
+      || (piece.region == REGION_AT_E && piece.off_high != '0));
+
   always_comb begin
     logic              hold;
     logic              deliver;
@@ -66,15 +76,22 @@ module hfh_seq_message
     if (!settings_i.enable || !judged.line_used) begin
       // ignored and not counted
     end else if (message.aborted || message.kind == KIND_NONE) begin
-      if (run_i.open && run_i.count != '0) begin
-        out.command_valid[0]   = 1'b1;
+      out.run_write = 1'b1;
+      if (keep_run) begin
+        // the released messages stand, and the close places them like a packet end
+        out.run            = run_i;
+        out.run.closing    = 1'b1;
+        out.run.aborted    = 1'b1;
+        out.reinject_valid = 1'b1;
+        out.reinject.kind  = EV_CLOSE;
+      end else begin
+        out.command_valid[0]   = run_i.open && run_i.count != '0;
         out.command[0].op      = GAP_DISCARD;
         out.command[0].place   = PLACE_PROVISIONAL;
         out.command[0].port    = event_i.source[0];
         out.command[0].channel = run_i.channel;
+        out.run                = '0;
       end
-      out.run       = '0;
-      out.run_write = 1'b1;
     end else if (message.kind == KIND_HEARTBEAT) begin
       if (message.line == LINE_R) begin
         // dropped uncounted
@@ -310,9 +327,6 @@ module hfh_seq_message
         end
       end else if (apply) begin
         out.state = piece.state;
-        if (judged.action == PACKET_AT_E) begin
-          out.state.index = '0;
-        end
         if (hold) begin
           out.job.place     = piece.place;
           out.job.slot      = {cs_bank, piece.slot};

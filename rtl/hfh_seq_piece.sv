@@ -8,6 +8,9 @@ module hfh_seq_piece
     input  logic                      [PositionW-1:0] first_i,
     input  logic                      [PositionW-1:0] last_i,
     input  logic                      [PositionW-1:0] top_i,
+    // the piece is the start of its packet, which stays in the gap with this next index
+    input  logic                                      partial_i,
+    input  logic                      [RunCountW-1:0] next_index_i,
     input  hfh_seq_pkg::gap_state_e                   open_state_i,
     input  logic                      [    TickW-1:0] gap_window_i,
     input  logic                      [    TickW-1:0] tick_count_i,
@@ -15,6 +18,7 @@ module hfh_seq_piece
     input  logic                                      pending_i,
     input  logic                                      bank_i,
     output hfh_seq_pkg::region_e                      region_o,
+    output logic                      [RunCountW-1:0] held_o,
     output logic                      [RunCountW-1:0] length_o,
     output logic                                      ok_o,
     output hfh_pkg::hfh_place_e                       place_o,
@@ -226,60 +230,75 @@ module hfh_seq_piece
       REGION_AT_E: begin
         piece_place = PLACE_DRAIN;
         piece_state.heartbeat_done = 1'b0;
+        piece_state.index = '0;
         if (off_high == '0) begin
           piece_state.expected = (piece_e + One) & mask_i;
           piece_state.high     = (piece_e + One) & mask_i;
         end else if (off_e == off_last[0]) begin
-          // the head gap closes and E crosses the run behind it
+          // The head gap closes and E crosses the run behind it, which ends with the held start
+          // of the next gap's first packet.
           piece_state.gaps = remove_gap(st.gaps, 0);
           piece_state.expected = st.gaps[1].valid ? st.gaps[1].first : high;
-          piece_drain = piece_state.expected != ((piece_e + One) & mask_i);
+          piece_state.index = st.gaps[1].valid ? IndexW'(st.gaps[1].index) : '0;
+          piece_drain = piece_state.expected != ((piece_e + One) & mask_i)
+              || piece_state.index != '0;
           piece_stop = st.gaps[0].state == GAP_WAITING;
           piece_stop_slot = st.gaps[0].slot;
           piece_closed = 1'b1;
           piece_closed_gap = st.gaps[0];
         end else begin
           piece_state.gaps[0].first = (piece_e + One) & mask_i;
+          piece_state.gaps[0].index = '0;
           piece_state.expected      = (piece_e + One) & mask_i;
         end
       end
-      REGION_JOIN: begin
-        piece_place = PLACE_JOIN;
-        piece_slot = st.gaps[(hit==0)?0 : hit-1].slot;
-        piece_slot_next = st.gaps[hit].slot;
-        piece_state.gaps = remove_gap(st.gaps, hit);
-        piece_stop = st.gaps[hit].state == GAP_WAITING;
-        piece_stop_slot = st.gaps[hit].slot;
-        piece_closed = 1'b1;
-        piece_closed_gap = st.gaps[hit];
+      REGION_BOTTOM, REGION_JOIN: begin
+        if (partial_i) begin
+          // the start of the gap's first packet ends the run before it, and the gap stays
+          piece_place = PLACE_APPEND;
+          piece_slot = st.gaps[(hit==0)?0 : hit-1].slot;
+          piece_state.gaps[hit].index = next_index_i;
+        end else if (region == REGION_BOTTOM) begin
+          piece_place = PLACE_APPEND;
+          piece_slot = st.gaps[(hit==0)?0 : hit-1].slot;
+          piece_state.gaps[hit].first = (piece_e + One) & mask_i;
+          piece_state.gaps[hit].index = '0;
+        end else begin
+          piece_place = PLACE_JOIN;
+          piece_slot = st.gaps[(hit==0)?0 : hit-1].slot;
+          piece_slot_next = st.gaps[hit].slot;
+          piece_state.gaps = remove_gap(st.gaps, hit);
+          piece_stop = st.gaps[hit].state == GAP_WAITING;
+          piece_stop_slot = st.gaps[hit].slot;
+          piece_closed = 1'b1;
+          piece_closed_gap = st.gaps[hit];
+        end
       end
-      REGION_BOTTOM: begin
-        piece_place = PLACE_APPEND;
-        piece_slot = st.gaps[(hit==0)?0 : hit-1].slot;
-        piece_state.gaps[hit].first = (piece_e + One) & mask_i;
-      end
-      REGION_TOP: begin
-        piece_place = PLACE_PREPEND;
-        piece_slot = st.gaps[hit].slot;
-        piece_state.gaps[hit].last = (first_i - One) & mask_i;
-      end
-      REGION_SPLIT: begin
-        piece_place = PLACE_NEW_RUN;
-        piece_slot = st.gaps[hit].slot;
-        piece_slot_next = free_slot;
-        piece_ok = free_found;
-        upper.valid = 1'b1;
-        upper.dormant = pending_i;
-        upper.state = (st.gaps[hit].state == GAP_LOST) ? GAP_LOST : open_state_i;
-        upper.slot = free_slot;
-        upper.start = tick_count_i;
-        upper.first = (piece_e + One) & mask_i;
-        upper.last = st.gaps[hit].last;
-        piece_state.gaps[hit].last = (first_i - One) & mask_i;
-        piece_state.gaps = insert_gap(piece_state.gaps, hit + 1, upper);
-        piece_timer = upper.state == GAP_WAITING;
-        piece_pending = upper.state == GAP_REQUESTED;
-        piece_pending_gap = upper;
+      REGION_TOP, REGION_SPLIT: begin
+        if (region == REGION_TOP && !partial_i) begin
+          piece_place = PLACE_PREPEND;
+          piece_slot = st.gaps[hit].slot;
+          piece_state.gaps[hit].last = (first_i - One) & mask_i;
+        end else begin
+          // a split keeps the lower part in its slot, and the start of a packet stays in the upper
+          piece_place = PLACE_NEW_RUN;
+          piece_slot = st.gaps[hit].slot;
+          piece_slot_next = free_slot;
+          piece_ok = free_found;
+          upper.valid = 1'b1;
+          upper.dormant = pending_i;
+          upper.state = (st.gaps[hit].state == GAP_LOST) ? GAP_LOST : open_state_i;
+          upper.slot = free_slot;
+          upper.start = tick_count_i;
+          upper.first = partial_i ? first_i : (piece_e + One) & mask_i;
+          upper.last = st.gaps[hit].last;
+          upper.index = partial_i ? next_index_i : '0;
+          piece_state.gaps[hit].last = (first_i - One) & mask_i;
+          piece_state.gaps = insert_gap(piece_state.gaps, hit + 1, upper);
+          piece_timer = upper.state == GAP_WAITING;
+          piece_pending = upper.state == GAP_REQUESTED;
+          piece_pending_gap = upper;
+        end
       end
       REGION_ABOVE: begin
         piece_place = PLACE_APPEND;
@@ -351,6 +370,7 @@ module hfh_seq_piece
   end
 
   assign region_o    = region;
+  assign held_o      = (region inside {REGION_BOTTOM, REGION_JOIN}) ? st.gaps[hit].index : '0;
   assign length_o    = piece_length;
   assign ok_o        = piece_ok;
   assign place_o     = piece_place;

@@ -28,6 +28,8 @@ package hfh_seq_pkg;
 
   // one open gap, kept sorted by position in the channel state
   // a dormant gap came from the pending bank and has not started its window yet
+  // index is the next expected index of the first packet, whose messages below it end the run
+  // before the gap
   typedef struct packed {
     logic                          valid;
     logic                          dormant;
@@ -36,6 +38,7 @@ package hfh_seq_pkg;
     logic [hfh_pkg::TickW-1:0]     start;
     logic [hfh_pkg::PositionW-1:0] first;
     logic [hfh_pkg::PositionW-1:0] last;
+    logic [RunCountW-1:0]          index;
   } gap_t;
 
   typedef gap_t [NumGaps-1:0] gaps_t;
@@ -194,6 +197,7 @@ package hfh_seq_pkg;
     logic                          fresh;
     logic                          closing;
     logic                          ends;
+    logic                          aborted;
     logic                          heartbeat;
     logic [hfh_pkg::TimeW-1:0]     timestamp;
     logic [hfh_pkg::ChannelW-1:0]  channel;
@@ -217,6 +221,7 @@ package hfh_seq_pkg;
   // outcome of a piece or message against the gap list (hfh_seq_piece)
   typedef struct packed {
     region_e                       region;
+    logic [RunCountW-1:0]          held;
     logic [RunCountW-1:0]          length;
     logic                          ok;
     hfh_pkg::hfh_place_e           place;
