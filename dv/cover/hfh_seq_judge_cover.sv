@@ -8,6 +8,8 @@ module hfh_seq_judge_cover (
     input logic       recovery_dup_i,
     input logic       piece_valid_i,
     input logic       piece_ok_i,
+    input logic       partial_i,
+    input logic       held_i,
     input logic       abort_valid_i,
     input logic       abort_sync_i,
     input logic       abort_pending_i
@@ -71,6 +73,24 @@ module hfh_seq_judge_cover (
     }
   endgroup
 
+  // the close of an aborted run inside a gap, and a close at a gap that holds an index
+  covergroup seq_partial_close_cg @(posedge clk_i);
+    option.per_instance = 0;
+    place: coverpoint region_i iff (rst_ni && piece_valid_i && partial_i && piece_ok_i) {
+      bins at_e = {3'd1}; bins gap_first = {3'd2, 3'd3}; bins gap_split = {3'd4, 3'd5};
+    }
+    fifth_slot_refusal: coverpoint region_i iff (rst_ni && piece_valid_i && partial_i
+        && !piece_ok_i) {
+      bins gap_split = {3'd4, 3'd5};
+    }
+    held_whole: coverpoint region_i iff (rst_ni && piece_valid_i && held_i && !partial_i) {
+      bins gap_first = {3'd2, 3'd3};
+    }
+    held_part: coverpoint region_i iff (rst_ni && piece_valid_i && held_i && partial_i) {
+      bins gap_first = {3'd2, 3'd3};
+    }
+  endgroup
+
   typedef enum logic [1:0] {
     RUN_SYNC,
     RUN_PENDING,
@@ -92,6 +112,7 @@ module hfh_seq_judge_cover (
   seq_classification_cg seq_classification = new();
   seq_commit_piece_cg seq_commit_piece = new();
   seq_provisional_abort_cg seq_provisional_abort = new();
+  seq_partial_close_cg seq_partial_close = new();
 
 endmodule
 
@@ -111,6 +132,8 @@ bind hfh_seq_judge hfh_seq_judge_cover u_cover (
         && !(run_i.fresh && run_i.session != st.session && st.hold
         && run_i.session != st.pending) && !run_i.heartbeat),
     .piece_ok_i(piece_ok),
+    .partial_i(run_i.aborted && !run_i.ends),
+    .held_i(piece_i.held != '0),
     .abort_valid_i    (valid_i && event_i.kind == hfh_seq_pkg::EV_MESSAGE && settings_i.enable
         && line_used && (message.aborted || message.kind == hfh_pkg::KIND_NONE) && is_port
         && run_i.open && run_i.count != '0),

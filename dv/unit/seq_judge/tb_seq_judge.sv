@@ -625,6 +625,300 @@ module tb_seq_judge #(
     bench.run_phase();
   endtask
 
+  // Messages first to first + count - 1 of a packet-sequenced packet, none of them its last, and
+  // with cut set the aborted descriptor after them, as hfh_frame sends them. Returns the tag of
+  // the first message.
+  function automatic longint send_part(input int at, input int port, input int ch, input int line,
+                                       input longint position, input int first, input int count,
+                                       input bit cut);
+    hfh_message_t desc;
+    longint tag;
+    int when;
+    tag = bench.next_tag;
+    when = bench.phase_base + at;
+    desc = '0;
+    desc.channel = ChannelW'(ch);
+    desc.line = hfh_line_e'(line);
+    desc.session = SessionOne;
+    desc.packet_mode = 1'b1;
+    desc.position = PositionW'(position);
+    for (int k = first; k < first + count; k++) begin
+      when += bench.spacing_of(24);
+      desc.kind = KIND_MESSAGE;
+      desc.index = IndexW'(k);
+      desc.length = LengthW'(24);
+      desc.first_in_packet = k == 0;
+      desc.packet_flits = k == 0 ? PacketFlitsW'(count) : '0;
+      desc.timestamp = TimeW'(when) * TimeW'(bench.TimeStep);
+      bench.stage(when, port, desc, bench.next_tag);
+      bench.next_tag++;
+    end
+    if (cut) begin
+      desc.kind = KIND_NONE;
+      desc.aborted = 1'b1;
+      desc.index = IndexW'(first + count);
+      desc.length = '0;
+      desc.first_in_packet = 1'b0;
+      desc.packet_flits = '0;
+      bench.stage(when + 1, port, desc, 0);
+    end
+    return tag;
+  endfunction
+
+  // Packet sequencing, line B's copy of packet 3 releases messages 0 and 1 inside the gap [2, 3]
+  // and is cut. They stand, and the gap splits into [2, 2] and [3, 3] with index 2 held for
+  // packet 3. Line A then delivers packet 2, E moves to packet 3 at index 2, and A's copy of
+  // packet 3 completes it from message 2 with messages 0 and 1 as duplicates.
+  task automatic case_abort_in_gap_split();
+    localparam int Ch = 46;
+    longint tag_s;
+    longint tag_a;
+    longint tag_b;
+    if (bench.skipped("abort in gap split")) return;
+    $display("case abort inside a gap, split");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 200);
+    bench.begin_phase();
+    tag_s = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    void'(send(20, 0, Ch, LineA, 4, 1));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_b = send_part(0, 1, Ch, LineB, 3, 0, 2, 1'b1);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 2, 1));
+    void'(send(20, 0, Ch, LineA, 3, 4));
+    expect_item(Ch, RefMessage, LineA, 2, 0, tag_a);
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineB, 3, k, tag_b + k);
+    for (int k = 2; k < 4; k++) expect_item(Ch, RefMessage, LineA, 3, k, tag_a + 1 + k);
+    expect_item(Ch, RefMessage, LineA, 4, 0, tag_s + 1);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 7;
+    bench.own_counters[Ch][RefDupA]     = 2;
+    bench.own_counters[Ch][RefGaps]     = 1;
+  endtask
+
+  // Packet sequencing, line B's cut copy of packet 4 fills the whole gap [4, 4] with message 0,
+  // which joins the run behind [2, 2] while the gap stays with index 1 held. Line A's copy, cut
+  // after message 2, frees message 0 as a duplicate and raises the index to 3 with messages 1
+  // and 2. A's whole copy then frees messages 0 to 2 and closes the gap with messages 3 and 4.
+  task automatic case_abort_in_gap_join();
+    localparam int Ch = 47;
+    longint tag_s;
+    longint tag_a;
+    longint tag_b;
+    longint tag_w;
+    longint tag_e;
+    if (bench.skipped("abort in gap join")) return;
+    $display("case abort inside a gap, whole gap");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 200);
+    bench.begin_phase();
+    tag_s = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    void'(send(20, 0, Ch, LineA, 3, 1));
+    void'(send(40, 0, Ch, LineA, 5, 1));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_b = send_part(0, 1, Ch, LineB, 4, 0, 1, 1'b1);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_a = send_part(0, 0, Ch, LineA, 4, 0, 3, 1'b1);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_w = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 4, 5));
+    bench.run_phase();
+    bench.begin_phase();
+    tag_e = bench.next_tag;
+    void'(send(0, 1, Ch, LineB, 2, 1));
+    expect_item(Ch, RefMessage, LineB, 2, 0, tag_e);
+    expect_item(Ch, RefMessage, LineA, 3, 0, tag_s + 1);
+    expect_item(Ch, RefMessage, LineB, 4, 0, tag_b);
+    for (int k = 1; k < 3; k++) expect_item(Ch, RefMessage, LineA, 4, k, tag_a + k);
+    for (int k = 3; k < 5; k++) expect_item(Ch, RefMessage, LineA, 4, k, tag_w + k);
+    expect_item(Ch, RefMessage, LineA, 5, 0, tag_s + 2);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 9;
+    bench.own_counters[Ch][RefDupA]     = 4;
+    bench.own_counters[Ch][RefGaps]     = 2;
+  endtask
+
+  // Packet sequencing, recovery mode NONE, line B's cut copy of packet 4 leaves messages 0 and 1
+  // held in the gap [4, 4]. Both gaps expire. The GAP record of [2, 2] comes first, then packet 3
+  // and the held messages of packet 4, then the GAP record of [4, 4] and packet 5.
+  task automatic case_abort_in_gap_lost();
+    localparam int Ch = 48;
+    longint tag_s;
+    longint tag_b;
+    if (bench.skipped("abort in gap lost")) return;
+    $display("case abort inside a gap, lost");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 3);
+    bench.begin_phase();
+    tag_s = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    void'(send(20, 0, Ch, LineA, 3, 1));
+    void'(send(40, 0, Ch, LineA, 5, 1));
+    tag_b = send_part(50, 1, Ch, LineB, 4, 0, 2, 1'b1);
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
+    expect_item(Ch, RefGap, 3, 2);
+    expect_item(Ch, RefMessage, LineA, 3, 0, tag_s + 1);
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineB, 4, k, tag_b + k);
+    expect_item(Ch, RefGap, 3, 4);
+    expect_item(Ch, RefMessage, LineA, 5, 0, tag_s + 2);
+    bench.run_phase();
+    bench.settle();
+    bench.ticks(6);
+
+    bench.own_counters[Ch][RefMessages] = 5;
+    bench.own_counters[Ch][RefLost]     = 2;
+    bench.own_counters[Ch][RefGaps]     = 2;
+  endtask
+
+  // Packet sequencing, line R's copy of packet 4 releases messages 0 to 2 inside the gap [4, 4]
+  // and is cut. The whole copy that follows frees them as duplicates and completes the packet
+  // from message 3, and line B then fills the head gap.
+  task automatic case_abort_in_gap_recovered();
+    localparam int Ch = 49;
+    longint tag_s;
+    longint tag_r;
+    longint tag_w;
+    longint tag_e;
+    if (bench.skipped("abort in gap recovered")) return;
+    $display("case abort of a recovered packet inside a gap");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 200);
+    bench.begin_phase();
+    tag_s = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    void'(send(20, 0, Ch, LineA, 3, 1));
+    void'(send(40, 0, Ch, LineA, 5, 1));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_r = send_part(0, bench.Recovery, Ch, RefLineR, 4, 0, 3, 1'b1);
+    tag_w = bench.next_tag;
+    for (int k = 0; k < 5; k++)
+      void'(bench.add_recovery(100 + 10 * k, Ch, KIND_MESSAGE, SessionOne, 4, k, 24, k == 4));
+    bench.run_phase();
+    bench.begin_phase();
+    tag_e = bench.next_tag;
+    void'(send(0, 1, Ch, LineB, 2, 1));
+    expect_item(Ch, RefMessage, LineB, 2, 0, tag_e);
+    expect_item(Ch, RefMessage, LineA, 3, 0, tag_s + 1);
+    for (int k = 0; k < 3; k++) expect_item(Ch, RefMessage, RefLineR, 4, k, tag_r + k);
+    for (int k = 3; k < 5; k++) expect_item(Ch, RefMessage, RefLineR, 4, k, tag_w + k);
+    expect_item(Ch, RefMessage, LineA, 5, 0, tag_s + 2);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages]  = 9;
+    bench.own_counters[Ch][RefRecovered] = 5;
+    bench.own_counters[Ch][RefDupR]      = 3;
+    bench.own_counters[Ch][RefGaps]      = 2;
+  endtask
+
+  // Packet sequencing, four gaps are open when line B's cut copy of packet 3 would split [2, 3]
+  // below it, so its two messages are refused and packet 3 stays missing whole. Line B's whole
+  // copies then fill every gap.
+  task automatic case_abort_in_gap_no_slot();
+    localparam int Ch = 50;
+    longint tag_s;
+    longint tag_b;
+    if (bench.skipped("abort in gap no slot")) return;
+    $display("case abort inside a gap without a free slot");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 200);
+    bench.begin_phase();
+    tag_s = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    void'(send(20, 0, Ch, LineA, 4, 1));
+    void'(send(40, 0, Ch, LineA, 6, 1));
+    void'(send(60, 0, Ch, LineA, 8, 1));
+    void'(send(80, 0, Ch, LineA, 10, 1));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send_part(0, 1, Ch, LineB, 3, 0, 2, 1'b1));
+    bench.run_phase();
+    bench.begin_phase();
+    tag_b = bench.next_tag;
+    void'(send(0, 1, Ch, LineB, 2, 1));
+    void'(send(20, 1, Ch, LineB, 3, 3));
+    void'(send(60, 1, Ch, LineB, 5, 1));
+    void'(send(80, 1, Ch, LineB, 7, 1));
+    void'(send(100, 1, Ch, LineB, 9, 1));
+    expect_item(Ch, RefMessage, LineB, 2, 0, tag_b);
+    for (int k = 0; k < 3; k++) expect_item(Ch, RefMessage, LineB, 3, k, tag_b + 1 + k);
+    for (int p = 0; p < 3; p++) begin
+      expect_item(Ch, RefMessage, LineA, 4 + 2 * p, 0, tag_s + 1 + p);
+      expect_item(Ch, RefMessage, LineB, 5 + 2 * p, 0, tag_b + 4 + p);
+    end
+    expect_item(Ch, RefMessage, LineA, 10, 0, tag_s + 4);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 12;
+    bench.own_counters[Ch][RefRefused]  = 2;
+    bench.own_counters[Ch][RefGaps]     = 4;
+  endtask
+
+  // Packet sequencing, line B's run of packet 3 starts inside the gap [2, 3], and line A then
+  // delivers packet 2, so packet 3 is E under the head gap [3, 3] when B's copy is cut after
+  // message 2. Its messages drain from index 0, and A's whole copy completes the packet from
+  // message 3.
+  task automatic case_abort_under_head_gap();
+    localparam int Ch = 51;
+    longint tag_s;
+    longint tag_a;
+    longint tag_b;
+    longint tag_c;
+    if (bench.skipped("abort under head gap")) return;
+    $display("case abort of a run that E reached under the head gap");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 200);
+    bench.begin_phase();
+    tag_s = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    void'(send(20, 0, Ch, LineA, 4, 1));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_b = send_part(0, 1, Ch, LineB, 3, 0, 2, 1'b0);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 2, 1));
+    expect_item(Ch, RefMessage, LineA, 2, 0, tag_a);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_c = send_part(0, 1, Ch, LineB, 3, 2, 1, 1'b1);
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineB, 3, k, tag_b + k);
+    expect_item(Ch, RefMessage, LineB, 3, 2, tag_c);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 3, 4));
+    expect_item(Ch, RefMessage, LineA, 3, 3, tag_a + 3);
+    expect_item(Ch, RefMessage, LineA, 4, 0, tag_s + 1);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 7;
+    bench.own_counters[Ch][RefDupA]     = 3;
+    bench.own_counters[Ch][RefGaps]     = 1;
+  endtask
+
   // random A/B feeds with skew, loss and different packet boundaries on both lines
   typedef struct {
     int at;
@@ -761,6 +1055,12 @@ module tb_seq_judge #(
     case_lead_change();
     case_abort_at_e();
     case_heartbeat_after_part();
+    case_abort_in_gap_split();
+    case_abort_in_gap_join();
+    case_abort_in_gap_lost();
+    case_abort_in_gap_recovered();
+    case_abort_in_gap_no_slot();
+    case_abort_under_head_gap();
     bench.check_all();
 
     bench.beat_stall_percent = 10;
