@@ -279,15 +279,17 @@ commands each, and only the stage after classification counts its actual pushes,
 waits neither for the classification nor for the quota answer.
 
 After a port's descriptor that ends a packet of several messages, the one-message first packet of
-an unsynchronized channel or a one-message packet of a new session id, the port takes no further
-descriptor until the classify stage has seen that descriptor and run the packet's close, so a port's
-next packet never meets the run of the previous one. Meanwhile the other port takes no descriptor of
-the same channel either, so the close is judged before every later message of its channel, as if
-the whole run were judged in the event of the closing descriptor. This holds for runs of a new
+an unsynchronized channel, a one-message packet of a new session id or an aborted descriptor in
+packet sequencing, the port takes no further descriptor until the classify stage has seen that
+descriptor and run the packet's close, so a port's next packet never meets the run of the previous
+one. Meanwhile the other port takes no descriptor of the same channel either, so the close is judged
+before every later message of its channel, as if the whole run were judged in the event of the
+closing descriptor. This holds for runs of a new
 session id as well, which close into the pending bank without waiting for the change.
 
 The recovery input waits in the same way after a packet-sequenced line R descriptor that ends a
-packet of several messages, and the ports take no descriptor of its channel meanwhile. The recovery
+packet of several messages or is aborted, and the ports take no descriptor of its channel meanwhile.
+An aborted descriptor whose run is discarded releases its source in its own event. The recovery
 input also takes no descriptor of a channel whose close a port waits for, and none while port 0
 holds two counts of duplicates (`Packet close`_).
 
@@ -357,6 +359,13 @@ entries of the state, each with the number of its slot, so the head gap is the f
 starts at E whenever E is below H. Position comparisons take offsets from E modulo the sequence
 width. The line health and the loaded settings sit in flops beside the RAM.
 
+Each gap also holds an index for its first position, which is 0 unless an aborted packet-sequenced
+copy left the start of that packet held (`Packet close`_). The messages of that packet below the
+index end the run before the gap, and the index is the one expected next when E reaches the gap. It
+takes RunCountW bits, because a run holds at most 512 messages. A gap that keeps its first position
+keeps its index, and a gap whose first position moves gets 0. Gaps of the pending bank always hold
+0, because an aborted run of a new id is discarded.
+
 A bank bit names the bank of hfh_gap that is current for the channel. The gaps of the current
 session use gap slots 0 to 3 of that bank, and the commands name a slot with the bank in bit 2.
 During a session hold the state also holds the pending session's id, the line that started the hold
@@ -415,19 +424,26 @@ the current session, from any source, opens [E, E] and sets H to E + 1 in its ow
 window starts as for any gap, so the wait for the rest of packet E is bounded. When the head gap
 is lost while packet E is partly delivered, because its window expires in recovery mode NONE or
 its recovery ends in loss, the rest of packet E is lost with it. The GAP item names the gap's range
-from E, E moves past the gap with the index back at 0, and the run behind the gap drains. Later messages of packet E are then duplicates, and so is the close of a port's run of
-packet E. While messages of packet E wait on the drain list, the draining flag clears once the
-DRAINED report shows that the last message of packet E taken so far has been placed, so the loss
-waits only for the drain. The DRAINED report carries the index of the message it names for this.
+from E, E moves past the gap, and the run behind the gap drains. Later messages of packet E are then
+duplicates, and so is the close of a port's run of packet E. While messages of packet E wait on the
+drain list, the draining flag clears once the DRAINED report shows that the last message of packet E
+taken so far has been placed, so the loss waits only for the drain. The DRAINED report carries the index of the message it names for this.
+
+Wherever E moves across a run to the next gap, because the head gap closes, a lost head gap is
+reported or a snapshot cut steps, the index of the new packet E is set to the index that the next
+gap holds (`Channel state`_). The run then ends with the held start of packet E, which is partly
+delivered under the head gap once the run drains, and the rules above for that state apply. A run
+that holds only that start lies between two adjacent gaps and drains all the same.
 
 A packet inside a gap is held from its message 0 as a provisional run and commits into the gap when
-it closes, except that a one-message packet is held at once. A message inside a gap with an index
-above 0 that continues no run is refused, and so is a port's message above H with an index above 0
-that continues no run, which follows when the other port's run held the start of its packet and was
-discarded. A line R packet inside a gap and away from E is held in the
-same way, in a provisional run of the recovery input that hfh_gap keeps beside the two port runs, and
-it commits into the gap at its close, so a recovered packet is delivered whole. Its message 0 starts
-the run and the message with last_in_packet set closes it (`Packet close`_). A heartbeat at E is
+it closes, except that a one-message packet is held at once. At the first position of a gap that
+holds an index above 0, such a one-message packet is a duplicate. A message inside a gap with an
+index above 0 that continues no run is refused, and so is a port's message above H with an index
+above 0 that continues no run, which follows when the other port's run held the start of its packet
+and was discarded. A line R packet inside a gap and away from E is held in the same way, in a
+provisional run of the recovery input that hfh_gap keeps beside the two port runs, and it commits
+into the gap at its close. Its message 0 starts the run and the message with last_in_packet set
+closes it (`Packet close`_). A heartbeat at E is
 delivered only while the index is 0.
 
 A heartbeat at s = E is delivered as a HEARTBEAT item when the channel is not draining and the
@@ -502,10 +518,10 @@ port's stat_o entry, in the cycles in which the arbiter drops no counted head of
 counts of the recovery input's runs go to the entry of port 0 and are counted in DUP_R. The
 arbiter keeps a queue of six such counts per port and stops taking the port's descriptors and
 follow-up closes only while two counts wait, so a close of a long run does not hold its port back
-while its duplicates are counted. An aborted
-descriptor discards the source's provisional run with its effects (GAP_DISCARD), and a packet cut
-before its first descriptor leaves nothing to undo. In packet sequencing an aborted descriptor of
-packet E of the current session also opens [E, E] when packet E is partly delivered and no gap
+while its duplicates are counted. An aborted descriptor discards the source's provisional run with
+its effects (GAP_DISCARD), unless packet sequencing keeps the run as described at the end of this
+section, and a packet cut before its first descriptor leaves nothing to undo. In packet sequencing
+an aborted descriptor of packet E of the current session also opens [E, E] when packet E is partly delivered and no gap
 covers it (H = E), with GAP_TIMER_START in the same event, or as requested or lost at once where the
 window is skipped (`Gaps and windows`_). Without it the rest of packet E would wait for the next
 packet or heartbeat of the channel. Opening [H, p) right above a tail gap that ends
@@ -531,15 +547,39 @@ event frees the messages below the expected index as duplicates, and the rest dr
 expected index in the next. If the run holds the end of the packet, E moves to the next packet. If not, E
 stays and the index moves past the run's last message, so the rest of the packet is taken at E as
 it comes. A run that begins above the expected index is freed, and it is refused while index 0 is
-expected and counted as duplicate otherwise. A close inside a gap commits a run only when it
-starts at message 0 and ends the packet, and refuses it otherwise. A line R run closes by the same
-rules, and a line R message of another packet or with an index that does not follow the run
-discards the run as an abort does, so the packet stays missing and is requested again. A line R
+expected and counted as duplicate otherwise. A close inside a gap commits a run that starts at
+message 0 and ends the packet as the table gives. Where its packet is the first position of a gap
+that holds an index above 0, one close event first frees the messages below that index as
+duplicates, as at E, and the next commits the rest. A run that does not start at message 0, or that
+closes inside a gap without the end of its packet and was not aborted, is refused. A line R run
+closes by the same rules, and a line R message of another packet or with an index that does not
+follow the run discards the run, so the packet stays missing and is requested again. A line R
 message that follows the run joins it wherever its packet lies, unless it is at E with the expected
 index. The message that discards a run is judged without it, but it is refused where it would start
-a run of its own, because the discard is sent after the event's hold. A quota
-refusal of a provisional message discards the source's run (GAP_DISCARD), counts the refused message and every discarded one in
-REFUSED, and refuses the rest of the packet, so the packet stays missing and is recovered whole.
+a run of its own, because the discard is sent after the event's hold. A quota refusal of a
+provisional message discards the source's run (GAP_DISCARD), counts the refused message and every
+discarded one in REFUSED, and refuses the rest of the packet, so the packet stays missing and is
+recovered whole. The part of the packet that an earlier copy left held stays, so the packet is then
+completed by index.
+
+An aborted descriptor keeps the source's run, instead of discarding it, when the run belongs to
+the current session, starts at message 0, holds no refused message, and its packet p lies inside a
+gap or at E under the head gap. The packet's position stays in a gap with the index after the
+run's last message (interface specification, Packet sequencing). The run closes in close events as
+after a packet end. Messages below the index that the gap already holds for p are freed as
+duplicates first, and the rest is placed as follows.
+
+==============================================  ===========================================================================
+Packet p of the aborted run                     Placement of the messages that are left
+==============================================  ===========================================================================
+E, under the head gap                           drained from the expected index, which moves past the run's last message
+the first position of a gap                     appended to the run before the gap (PLACE_APPEND), and the gap keeps its range with its index raised
+above the first position of gap [a, b]          [a, p - 1] keeps its slot, [p, b] takes a free slot with a fresh window and the raised index, and the run becomes the run between them (PLACE_NEW_RUN)
+above the first position, no free slot          freed and counted in REFUSED, and the packet stays missing whole
+==============================================  ===========================================================================
+
+A run whose packet lies below E or at or above H when its close is judged, because an event of
+another input moved E or the gaps meanwhile, is freed as duplicate.
 
 Drain
 ~~~~~
@@ -596,10 +636,12 @@ Progress rules
 - Drain bandwidth. A drain uses output cycles, not pipeline slots. At line rate the output has at
   least 0.24 free cycles per cycle, so a drain list shrinks by at least 0.24 items per cycle beyond
   its appends, finishes in bounded time and frees its cells.
-- Packet mode. Gaps and runs count whole packets. A quota refusal inside a packet discards the
-  messages of that packet held so far, whose cells the message table gives, and leaves the packet's
-  number missing, so it is recovered whole. REFUSED counts the refused message and each discarded
-  one. A ring receives whole packets or none, with the exception listed under hfh_fanout.
+- Packet mode. Gaps and runs count whole packets, and a gap keeps the index up to which an
+  aborted copy left its first packet held. A quota refusal inside a packet discards the messages of
+  that copy held so far, whose cells the message table gives, and leaves the packet's number
+  missing, so it is recovered whole or completed by index. REFUSED counts the refused message and
+  each discarded one. A ring receives whole packets or none, with the exception listed under
+  hfh_fanout.
 - Drain pause. hfh_gap pauses a channel's drain while a ring that subscribes to the channel and has
   host space (space_ok) has either lane queue over half full (queue_backlog) and keeps writing
   records (hfh_gap, Drain pause). A ring that has written no record for 2,048 cycles releases its
@@ -664,9 +706,9 @@ holds its port after it as after a packet end.
 
 A line that has not carried the current session is behind (interface specification, Session
 change). The state keeps one bit per line. A line's bit is set when a message of the current id
-that ends its packet is judged, when a run of the current id closes, and when a heartbeat of that
-id is judged. At synchronization only the synchronizing line's bit is set, and at a change the bits
-of the lines that closed a run of the new id during the hold. In AB mode while the other line is up,
+that ends its packet is judged, when a run of the current id closes, unless the run was aborted,
+and when a heartbeat of that id is judged. At synchronization only the synchronizing line's bit is
+set, and at a change the bits of the lines that closed a run of the new id during the hold. In AB mode while the other line is up,
 a packet or heartbeat of a new id from a line whose bit is clear is stale and starts no change, and
 a packet of the pending id during a hold is never stale for this reason. Stale heartbeats are not counted, because STALE counts messages.
 
@@ -747,7 +789,9 @@ then delivered as the interface specification requires, and the channel drains a
 head gap. A run that starts at q + 1 is the same step with skip 0. In packet sequencing a position
 is a packet, so the cut drops whole packets and the drain starts at message 0 of packet q + 1. Held
 messages of a packet below q + 1 that the run starts inside count as that packet and are dropped
-with it. Every step removes the gap it reports with RECOV_CLOSED and opens none, so a gap is closed
+with it. A run that ends with the held start of packet q + 1, because the next gap starts at q + 1
+and holds an index (`Channel state`_), reaches q + 1 and drains with its skip, and E takes that
+index. Every step removes the gap it reports with RECOV_CLOSED and opens none, so a gap is closed
 once, and an assertion in hfh_seq_control checks that every RECOV_CLOSED it sends names a slot that
 is open before the event and free after it.
 
