@@ -156,12 +156,15 @@ typedef struct {
 static seq_channel seq_channels[HFH_REF_SEQ_CHANNELS];
 static seq_profile seq_profiles[HFH_REF_PROFILES];
 static seq_run seq_runs[HFH_REF_PORTS];
-/* the packet each port or the recovery input is in, for an abort of packet E */
+/* the packet each port or the recovery input is in, for an abort of packet E or inside a gap */
 static struct {
   int valid;
   int channel;
+  int line;
   uint64_t position;
   seq_session session;
+  /* index of the first message this copy held inside a gap, -1 before one */
+  int held_from;
 } seq_packets[HFH_REF_PORTS];
 static int seq_channel_count;
 static int seq_total_cells = 16384;
@@ -288,6 +291,13 @@ static int held_take(seq_channel *c, uint64_t position, int index, seq_msg *out)
     }
   }
   return 0;
+}
+
+/* next expected index of a packet inside a gap, whose held messages are always its first ones */
+static int held_run(seq_channel *c, uint64_t position) {
+  int index = 0;
+  while (held_find(c, position, index)) index++;
+  return index;
 }
 
 static void held_flush(seq_channel *c) {
@@ -470,6 +480,32 @@ static void expected_step(seq_channel *c, const seq_msg *m) {
   c->heartbeat_done = 0;
 }
 
+static void count_duplicate(seq_channel *c, const seq_msg *m) {
+  if (m->line == HFH_REF_SEQ_LINE_A) c->counters[HFH_REF_SEQ_DUP_A]++;
+  else if (m->line == HFH_REF_SEQ_LINE_B) c->counters[HFH_REF_SEQ_DUP_B]++;
+  else c->counters[HFH_REF_SEQ_DUP_R]++;
+}
+
+/* a lost range makes duplicates of the messages that copies still arriving hold inside it */
+static void drop_held_in(seq_channel *c, uint64_t first, uint64_t last) {
+  for (int b = 0; b < SEQ_BUCKETS && c->held_count; b++) {
+    seq_node **p = &c->held[b];
+    while (*p) {
+      uint64_t r = rel(c, (*p)->position);
+      seq_node *n = *p;
+      if (r < rel(c, first) || r > rel(c, last)) {
+        p = &n->next;
+        continue;
+      }
+      count_duplicate(c, &n->msg);
+      if (n->msg.cells) quota_free(c, &n->msg);
+      *p = n->next;
+      free(n);
+      c->held_count--;
+    }
+  }
+}
+
 /* deliver held runs at E and lost head gaps, in position order */
 static void advance(seq_channel *c) {
   for (;;) {
@@ -484,6 +520,7 @@ static void advance(seq_channel *c) {
     if (c->gap_count && c->gaps[0].first == c->expected &&
         c->gaps[0].state == HFH_REF_SEQ_GAP_LOST) {
       emit_gap(c, c->gaps[0].first, c->gaps[0].last);
+      if (packet_mode(c)) drop_held_in(c, c->gaps[0].first, c->gaps[0].last);
       c->expected = (c->gaps[0].last + 1) & mask_of(c);
       c->expected_index = 0;
       gap_remove(c, 0);
@@ -495,12 +532,6 @@ static void advance(seq_channel *c) {
 }
 
 /* judging */
-
-static void count_duplicate(seq_channel *c, const seq_msg *m) {
-  if (m->line == HFH_REF_SEQ_LINE_A) c->counters[HFH_REF_SEQ_DUP_A]++;
-  else if (m->line == HFH_REF_SEQ_LINE_B) c->counters[HFH_REF_SEQ_DUP_B]++;
-  else c->counters[HFH_REF_SEQ_DUP_R]++;
-}
 
 static void note_tie(seq_channel *c, const seq_msg *m, uint64_t position, int index) {
   if (m->line > HFH_REF_SEQ_LINE_B || seq_tie_cycles < 0) return;
@@ -553,19 +584,10 @@ static void deliver_at_expected(seq_channel *c, seq_msg *m) {
   advance(c);
 }
 
-/* a message inside gap g, not at E */
-static void hold_in_gap(seq_channel *c, seq_msg *m, int g) {
+/* take position out of gap g, 0 when that needs a fifth gap */
+static int gap_take(seq_channel *c, int g, uint64_t position, int line) {
   uint64_t mask = mask_of(c);
-  uint64_t position = m->position & mask;
   seq_gap *gap = &c->gaps[g];
-  if (packet_mode(c) && m->index != 0) {
-    refuse(c, m);
-    return;
-  }
-  if (!m->cells && !quota_take(c, m)) {
-    refuse(c, m);
-    return;
-  }
   if (gap->first == position && gap->last == position) {
     gap_remove(c, g);
   } else if (gap->first == position) {
@@ -573,20 +595,111 @@ static void hold_in_gap(seq_channel *c, seq_msg *m, int g) {
   } else if (gap->last == position) {
     gap->last = (position - 1) & mask;
   } else {
-    if (c->gap_count == SEQ_GAPS) {
-      refuse(c, m);
-      return;
-    }
+    if (c->gap_count == SEQ_GAPS) return 0;
     for (int k = c->gap_count; k > g + 1; k--) c->gaps[k] = c->gaps[k - 1];
     c->gap_count++;
     seq_gap *upper = &c->gaps[g + 1];
     *upper = c->gaps[g];
     upper->first = (position + 1) & mask;
     c->gaps[g].last = (position - 1) & mask;
-    if (upper->state == HFH_REF_SEQ_GAP_WAITING) gap_window_start(c, upper, m->line);
+    if (upper->state == HFH_REF_SEQ_GAP_WAITING) gap_window_start(c, upper, line);
+  }
+  return 1;
+}
+
+/* split gap g below position, which becomes the first position of the upper part */
+static int gap_split_below(seq_channel *c, int g, uint64_t position, int line) {
+  seq_gap *upper;
+  if (c->gaps[g].first == position) return 1;
+  if (c->gap_count == SEQ_GAPS) return 0;
+  for (int k = c->gap_count; k > g + 1; k--) c->gaps[k] = c->gaps[k - 1];
+  c->gap_count++;
+  upper = &c->gaps[g + 1];
+  *upper = c->gaps[g];
+  upper->first = position;
+  c->gaps[g].last = (position - 1) & mask_of(c);
+  if (upper->state == HFH_REF_SEQ_GAP_WAITING) gap_window_start(c, upper, line);
+  if (tracing())
+    printf("ref: channel %d gap split at %llu\n", (int)(c - seq_channels),
+           (unsigned long long)position);
+  return 1;
+}
+
+/* the held messages of a packet inside a gap from index from on are refused */
+static void refuse_held(seq_channel *c, uint64_t position, int from) {
+  seq_msg held;
+  for (int k = held_run(c, position) - 1; k >= from && held_take(c, position, k, &held); k--)
+    refuse(c, &held);
+}
+
+static int copy_tracks(int port, int channel, uint64_t position) {
+  return port >= 0 && port < HFH_REF_PORTS && seq_packets[port].valid &&
+         seq_packets[port].channel == channel && seq_packets[port].position == position;
+}
+
+/* A packet inside a gap is held message by message from its next expected index and leaves the
+   gap with its last message. A quota refusal discards what this copy held. */
+static void hold_packet_in_gap(seq_channel *c, seq_msg *m, int g) {
+  uint64_t position = m->position & mask_of(c);
+  int channel = (int)(c - seq_channels);
+  int next = held_run(c, position);
+  int tracked = copy_tracks(m->port, channel, position);
+  if (m->index < next) {
+    drop_duplicate(c, m);
+    return;
+  }
+  if (m->index > next) {
+    refuse(c, m);
+    return;
+  }
+  if (!m->cells && !quota_take(c, m)) {
+    refuse(c, m);
+    if (tracked && seq_packets[m->port].held_from >= 0) {
+      refuse_held(c, position, seq_packets[m->port].held_from);
+      seq_packets[m->port].held_from = -1;
+    }
+    return;
+  }
+  if (!m->last) {
+    held_put(c, m);
+    if (tracked && seq_packets[m->port].held_from < 0) seq_packets[m->port].held_from = m->index;
+    return;
+  }
+  if (!gap_take(c, g, position, m->line)) {
+    refuse(c, m);
+    refuse_held(c, position, 0);
+    if (tracked) seq_packets[m->port].held_from = -1;
+    return;
+  }
+  if (tracked) seq_packets[m->port].held_from = -1;
+  held_put(c, m);
+  advance(c);
+}
+
+/* a message inside gap g, not at E */
+static void hold_in_gap(seq_channel *c, seq_msg *m, int g) {
+  if (packet_mode(c)) {
+    hold_packet_in_gap(c, m, g);
+    return;
+  }
+  if (!m->cells && !quota_take(c, m)) {
+    refuse(c, m);
+    return;
+  }
+  if (!gap_take(c, g, m->position & mask_of(c), m->line)) {
+    refuse(c, m);
+    return;
   }
   held_put(c, m);
   advance(c);
+}
+
+/* A copy of a packet inside a gap ended in error with some of its messages held. They stand,
+   and the packet becomes the first position of its gap, with a split below it where needed. */
+static void packet_cut_in_gap(seq_channel *c, uint64_t position, int line) {
+  int g = gap_of(c, position);
+  if (g < 0 || rel(c, position) == 0 || held_run(c, position) == 0) return;
+  if (!gap_split_below(c, g, position, line)) refuse_held(c, position, 0);
 }
 
 /* a message of a packet that closed, or of a line R response */
@@ -909,13 +1022,26 @@ static void judge_live(seq_channel *c, seq_run *run, seq_msg *m) {
   judge_closed(c, m);
 }
 
+static int same_pair(const seq_session *a, const seq_session *b) {
+  return a->valid && b->valid && a->low == b->low && a->high == b->high;
+}
+
 /* A packet-sequenced line R packet inside a gap away from E is held in the run of the recovery
-   input from its message 0 and judged whole when its last message arrives. A message that does
-   not follow the run discards it as an abort does, and cannot start a run itself. */
-static void recovery_close(seq_channel *c, seq_run *run) {
-  seq_closing_recovery = 1;
-  for (int k = 0; k < run->msgs.n; k++) judge_any_closed(c, &run->msgs.v[k]);
-  seq_closing_recovery = 0;
+   input from its message 0 and judged when its last message arrives or when the run is cut, by an
+   abort or by a message that does not follow it. The messages of a cut run stand like those of any
+   copy cut inside a gap, and the message that cut it cannot start a run itself. */
+static void recovery_close(seq_run *run, int cut) {
+  seq_channel *c = &seq_channels[run->channel];
+  int before = held_run(c, run->position);
+  if (cut && !(c->synced && same_pair(&c->current, &run->session))) {
+    run_discard(c, run);
+  } else {
+    seq_closing_recovery = 1;
+    for (int k = 0; k < run->msgs.n; k++) judge_any_closed(c, &run->msgs.v[k]);
+    seq_closing_recovery = 0;
+    if (cut && held_run(c, run->position) > before)
+      packet_cut_in_gap(c, run->position, HFH_REF_SEQ_LINE_R);
+  }
   list_clear(&run->msgs);
   run->open = 0;
   run->refused = 0;
@@ -942,12 +1068,10 @@ static void recovery_message(seq_channel *c, int channel, seq_run *run, seq_msg 
     }
     if (follows) {
       provisional(c, run, m);
-      if (m->last) recovery_close(c, run);
+      if (m->last) recovery_close(run, 0);
       return;
     }
-    run_discard(&seq_channels[run->channel], run);
-    run->open = 0;
-    run->refused = 0;
+    recovery_close(run, 1);
     dropped = 1;
   }
 
@@ -973,22 +1097,37 @@ static void recovery_message(seq_channel *c, int channel, seq_run *run, seq_msg 
   judge_closed(c, m);
 }
 
-static int same_pair(const seq_session *a, const seq_session *b) {
-  return a->valid && b->valid && a->low == b->low && a->high == b->high;
-}
-
-/* an aborted copy of a partly delivered packet E opens [E, E] when no gap covers it */
+/* An aborted copy of a partly delivered packet E opens [E, E] when no gap covers it. The held
+   messages of an aborted copy inside a gap stand. */
 static void abort_packet(seq_channel *c, int channel, int port, int line) {
   uint64_t mask = mask_of(c);
+  int held;
   if (!seq_packets[port].valid) return;
   seq_packets[port].valid = 0;
+  held = seq_packets[port].held_from >= 0;
+  seq_packets[port].held_from = -1;
   if (!packet_mode(c) || !c->synced || seq_packets[port].channel != channel) return;
   if (!same_pair(&c->current, &seq_packets[port].session)) return;
-  if (rel(c, seq_packets[port].position) != 0 || c->expected_index == 0) return;
+  if (rel(c, seq_packets[port].position) != 0) {
+    if (held) packet_cut_in_gap(c, seq_packets[port].position, line);
+    return;
+  }
+  if (c->expected_index == 0) return;
   if (gap_of(c, c->expected) >= 0) return;
   if (!gap_open_above(c, (c->expected + 1) & mask, line)) return;
   c->high = (c->expected + 1) & mask;
   advance(c);
+}
+
+/* a port's packet that ends without its last message held is cut like an aborted one */
+static void packet_left(int port) {
+  seq_channel *c = &seq_channels[seq_packets[port].channel];
+  int held = seq_packets[port].held_from >= 0;
+  seq_packets[port].valid = 0;
+  seq_packets[port].held_from = -1;
+  if (!held || !packet_mode(c) || !c->synced) return;
+  if (!same_pair(&c->current, &seq_packets[port].session)) return;
+  packet_cut_in_gap(c, seq_packets[port].position, seq_packets[port].line);
 }
 
 /* set-up */
@@ -1097,6 +1236,8 @@ void hfh_ref_seq_tick(void) {
   }
 }
 
+static void judge_descriptor(seq_channel *c, int channel, seq_run *run, seq_msg *message);
+
 void hfh_ref_seq_message(int channel, int port, int line, int kind, long long position, int index,
                          int length, int first, int last, long long session_low,
                          int session_high, long long timestamp, long long arrival,
@@ -1135,18 +1276,33 @@ void hfh_ref_seq_message(int channel, int port, int line, int kind, long long po
     return;
 
   if (kind == HFH_REF_SEQ_MESSAGE && (m.first || !seq_packets[port].valid)) {
+    if (seq_packets[port].valid) packet_left(port);
     seq_packets[port].valid = 1;
     seq_packets[port].channel = channel;
+    seq_packets[port].line = line;
     seq_packets[port].position = m.position;
+    seq_packets[port].held_from = -1;
     session_set(&seq_packets[port].session, &m);
   }
-  if (kind == HFH_REF_SEQ_HEARTBEAT || (kind == HFH_REF_SEQ_MESSAGE && last))
-    seq_packets[port].valid = 0;
+
+  judge_descriptor(c, channel, run, &m);
+
+  /* The packet stays tracked while its last message is judged. A copy whose last message was
+     refused after a skipped index ends with its earlier messages held, as if cut. */
+  if (kind == HFH_REF_SEQ_HEARTBEAT || (kind == HFH_REF_SEQ_MESSAGE && last)) packet_left(port);
+}
+
+static void judge_descriptor(seq_channel *c, int channel, seq_run *run, seq_msg *message) {
+  seq_msg m = *message;
+  int port = m.port;
+  int line = m.line;
+  int kind = m.kind;
+  int first = m.first;
+  int last = m.last;
 
   if (line == HFH_REF_SEQ_LINE_R && packet_mode(c)) {
     if (kind == HFH_REF_SEQ_ABORT) {
-      if (run->open) run_discard(&seq_channels[run->channel], run);
-      run->open = 0;
+      if (run->open) recovery_close(run, 1);
       run->refused = 0;
       abort_packet(c, channel, port, line);
     } else if (kind == HFH_REF_SEQ_MESSAGE) {
