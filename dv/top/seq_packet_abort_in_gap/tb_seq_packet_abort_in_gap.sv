@@ -253,6 +253,7 @@ module tb_seq_packet_abort_in_gap;
       automatic int seed;
       automatic int first_request;
       automatic int frame_r;
+      automatic int low_request;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       void'($urandom(seed));
       h.watchdog_limit = 400_000;
@@ -271,7 +272,8 @@ module tb_seq_packet_abort_in_gap;
       h.enable_ports(4'b0011);
 
       // Line copy: A loses 5 and 6 and opens [5, 6] with packet 7, then B loses 5 and releases
-      // three messages of packet 6 inside the gap before its payload ends.
+      // three messages of packet 6 inside the gap before its payload ends, which splits the gap
+      // into [5, 5] and [6, 6] before its window expires.
       set_up(LineCopy, 8, 20, 3);
       first_request = r.server.requests.size();
       for (longint p = 1; p <= 7; p++) count_of[p] = p == LinePacket ? 6 : 3;
@@ -286,7 +288,6 @@ module tb_seq_packet_abort_in_gap;
       void'(send(LineCopy, h.LineB, 7));
       h.wait_macs();
       r.wait_requests(first_request + 1, 16 * Tick, "line copy");
-      r.expect_request(first_request, LineCopy, 5, LinePacket, RequestRetransmit, "line copy");
       begin
         longint stop = h.cycle + 40 * Tick;
         bit done = 0;
@@ -313,6 +314,15 @@ module tb_seq_packet_abort_in_gap;
       expect_packet(LineCopy, LinePacket, '{LineB, LineB, LineB, LineR, LineR, LineR},
                     '{frame_of_b, frame_of_b, frame_of_b, frame_r, frame_r, frame_r}, 0,
                     "line copy released messages");
+      // the two parts may be requested in either order
+      if (r.server.requests.size() != first_request + 2)
+        fail($sformatf(
+             "line copy: %0d request records, expected 2", r.server.requests.size() - first_request
+             ));
+      low_request = r.server.requests[first_request].first == 5 ? first_request : first_request + 1;
+      r.expect_request(low_request, LineCopy, 5, 5, RequestRetransmit, "line copy");
+      r.expect_request(2 * first_request + 1 - low_request, LineCopy, LinePacket, LinePacket,
+                       RequestRetransmit, "line copy");
       expect_counter(LineCopy, r.ChannelDupR, "DUP_R", 3, "line copy");
       expect_counter(LineCopy, h.ChannelLost, "LOST", 0, "line copy");
       h.check_records(0);
