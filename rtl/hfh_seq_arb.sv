@@ -126,6 +126,7 @@ module hfh_seq_arb
   logic                  recovery_waits;
   logic                  recovery_blocked_q;
   logic [  ChannelW-1:0] recovery_channel_q;
+  logic                  recovery_open_q;
 
   // choice
   logic                  pick_port          [          2];
@@ -282,24 +283,34 @@ module hfh_seq_arb
     end
   end
 
-  // A packet-sequenced line R packet of several messages, or an aborted one, closes in a follow-up
-  // event, which the recovery input waits for, and it waits for the close of a port's packet of
-  // its channel.
+  // A packet-sequenced line R packet of several messages closes in a follow-up event, which the
+  // recovery input waits for, and it waits for the close of a port's packet of its channel. So
+  // does an aborted line R packet, and the first message of a packet while the one before has
+  // not ended, because either may close the run of the packet before.
   assign recovery_waits = (blocked_q[0] && blocked_channel_q[0] == recovery_desc_i.channel)
       || (blocked_q[1] && blocked_channel_q[1] == recovery_desc_i.channel);
   assign recovery_blocks = recovery_desc_i.packet_mode && ((recovery_desc_i.kind == KIND_MESSAGE
       && recovery_desc_i.last_in_packet && !recovery_desc_i.first_in_packet)
-      || recovery_desc_i.aborted);
+      || recovery_desc_i.aborted
+      || (recovery_desc_i.kind == KIND_MESSAGE && recovery_desc_i.first_in_packet
+      && recovery_open_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recovery_blocked_q <= 1'b0;
       recovery_channel_q <= '0;
-    end else if (pick_recovery && recovery_blocks) begin
-      recovery_blocked_q <= 1'b1;
-      recovery_channel_q <= recovery_desc_i.channel;
-    end else if (release_i[SourceRecovery]) begin
-      recovery_blocked_q <= 1'b0;
+      recovery_open_q    <= 1'b0;
+    end else begin
+      if (pick_recovery && recovery_blocks) begin
+        recovery_blocked_q <= 1'b1;
+        recovery_channel_q <= recovery_desc_i.channel;
+      end else if (release_i[SourceRecovery]) begin
+        recovery_blocked_q <= 1'b0;
+      end
+      if (pick_recovery && (recovery_desc_i.kind == KIND_MESSAGE || recovery_desc_i.aborted)) begin
+        recovery_open_q <= recovery_desc_i.kind == KIND_MESSAGE && recovery_desc_i.packet_mode
+            && !recovery_desc_i.last_in_packet;
+      end
     end
   end
 

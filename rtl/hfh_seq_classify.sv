@@ -75,7 +75,7 @@ module hfh_seq_classify
   hfh_gap_cmd_t                 effect             [2];
   judge_t                       judged;
   logic                         kick;
-  // the close of an aborted run keeps its messages in the gap that its packet stays in
+  // the close of a run cut inside a gap keeps its messages in the gap that its packet stays in
   logic                         partial;
 
   // outputs of the event, before and after the kinds that are no message
@@ -139,7 +139,7 @@ module hfh_seq_classify
   assign open_state = !open_skip || pending_close ? GAP_WAITING
       : settings_i.recovery == RECOVER_NONE ? GAP_LOST : GAP_REQUESTED;
 
-  assign partial = event_i.kind == EV_CLOSE && run_i.aborted && !run_i.ends;
+  assign partial = event_i.kind == EV_CLOSE && run_i.gap && !run_i.ends;
 
   always_comb begin
     piece_c  = message.position & mask_i;

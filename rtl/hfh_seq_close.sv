@@ -127,7 +127,7 @@ module hfh_seq_close
           end
           REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT: begin
             // the messages below the index that the gap holds for its first packet are duplicates
-            if (run_i.index != '0 || !(run_i.ends || run_i.aborted)) begin
+            if (run_i.index != '0 || !(run_i.ends || run_i.gap)) begin
               close_free   = 1'b1;
               close_refuse = 1'b1;
             end else if (judged.close_index < IndexW'(piece.held)) begin
@@ -137,8 +137,8 @@ module hfh_seq_close
             end
           end
           default: begin
-            // an aborted run never joins the tail, where its packet would pass for whole
-            if (run_i.aborted) begin
+            // a cut run never joins the tail, where its packet would pass for whole
+            if (run_i.gap && !run_i.ends) begin
               close_free   = 1'b1;
               close_refuse = 1'b0;
             end
@@ -181,7 +181,7 @@ module hfh_seq_close
         out.recov_valid = piece.recov_valid;
         out.recov       = piece.recov;
       end
-      if (run_i.line != LINE_R && !run_i.aborted) begin
+      if (run_i.line != LINE_R && !(run_i.gap && !run_i.ends)) begin
         out.state.carried[run_i.line==LINE_B] = 1'b1;
       end
       out.run.cursor = run_i.cursor + taken;

@@ -43,15 +43,12 @@ module hfh_seq_message
   assign piece    = piece_i;
   assign judged   = judge_i;
 
-  // An aborted packet of the current session inside a gap, or at E under the head gap, keeps the
-  // messages that its run holds from index 0.
+  // A copy of a packet of the current session that opened its run inside a gap and ends without
+  // its last message, by an abort or, on line R, by a message that does not follow the run, keeps
+  // what the run holds. Its close places the run where the packet lies by then.
   logic keep_run;
-  assign keep_run = packet_mode_i && st.synced && run_i.open && run_i.count != '0
-      && !run_i.refusing && !run_i.sync && !run_i.fresh && !run_i.heartbeat
-      && run_i.channel == event_i.channel && run_i.session == st.session && run_i.index == '0
-      && (message.position & mask_i) == run_i.first
-      && (piece.region inside {REGION_BOTTOM, REGION_JOIN, REGION_TOP, REGION_SPLIT}
-      || (piece.region == REGION_AT_E && piece.off_high != '0));
+  assign keep_run = packet_mode_i && st.synced && run_i.gap && run_i.open && run_i.count != '0
+      && run_i.channel == event_i.channel && run_i.session == st.session;
 
   always_comb begin
     logic              hold;
@@ -81,7 +78,6 @@ module hfh_seq_message
         // the released messages stand, and the close places them like a packet end
         out.run            = run_i;
         out.run.closing    = 1'b1;
-        out.run.aborted    = 1'b1;
         out.reinject_valid = 1'b1;
         out.reinject.kind  = EV_CLOSE;
       end else begin
@@ -297,6 +293,7 @@ module hfh_seq_message
           out.run.session = message.session;
           out.run.first   = message.position & mask_i;
           out.run.index   = message.index;
+          out.run.gap     = packet_mode_i && piece.region != REGION_ABOVE;
           out.run_write   = 1'b1;
           if (quota_grant_i) begin
             hold          = 1'b1;
@@ -352,7 +349,13 @@ module hfh_seq_message
         out.recov       = piece.recov;
       end
     end
-    if (judged.run_drop) begin
+    if (judged.run_drop && keep_run) begin
+      out.run            = run_i;
+      out.run.closing    = 1'b1;
+      out.run_write      = 1'b1;
+      out.reinject_valid = 1'b1;
+      out.reinject.kind  = EV_CLOSE;
+    end else if (judged.run_drop) begin
       out.command_valid[2]   = run_i.open && run_i.count != '0;
       out.command[2].op      = GAP_DISCARD;
       out.command[2].place   = PLACE_PROVISIONAL;

@@ -190,6 +190,7 @@ package hfh_seq_pkg;
   } command_t;
 
   // provisional run of one port or of the recovery input
+  // a run that opened inside a gap keeps what it holds when its copy ends without its last message
   typedef struct packed {
     logic                          open;
     logic                          refusing;
@@ -197,7 +198,7 @@ package hfh_seq_pkg;
     logic                          fresh;
     logic                          closing;
     logic                          ends;
-    logic                          aborted;
+    logic                          gap;
     logic                          heartbeat;
     logic [hfh_pkg::TimeW-1:0]     timestamp;
     logic [hfh_pkg::ChannelW-1:0]  channel;
