@@ -73,7 +73,7 @@ module hfh_seq_judge_cover (
     }
   endgroup
 
-  // the close of an aborted run inside a gap, and a close at a gap that holds an index
+  // the close of a run cut inside a gap, and a close at a gap that holds an index
   covergroup seq_partial_close_cg @(posedge clk_i);
     option.per_instance = 0;
     place: coverpoint region_i iff (rst_ni && piece_valid_i && partial_i && piece_ok_i) {
@@ -132,7 +132,7 @@ bind hfh_seq_judge hfh_seq_judge_cover u_cover (
         && !(run_i.fresh && run_i.session != st.session && st.hold
         && run_i.session != st.pending) && !run_i.heartbeat),
     .piece_ok_i(piece_ok),
-    .partial_i(run_i.aborted && !run_i.ends),
+    .partial_i(run_i.gap && !run_i.ends),
     .held_i(piece_i.held != '0),
     .abort_valid_i    (valid_i && event_i.kind == hfh_seq_pkg::EV_MESSAGE && settings_i.enable
         && line_used && (message.aborted || message.kind == hfh_pkg::KIND_NONE) && is_port

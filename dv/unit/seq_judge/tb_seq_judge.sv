@@ -320,13 +320,15 @@ module tb_seq_judge #(
     bench.own_counters[Ch][RefGaps]      = 1;
   endtask
 
-  // Packet sequencing, line A's packet 3 lies in gap [2, 3] and skips message 2, so its run of
-  // messages 0 and 1 closes without the end of the packet and is refused with the message that
-  // skipped. Line B then delivers packets 2 and 3, and packet 4 drains behind them.
+  // Packet sequencing, line A's packet 3 lies in gap [2, 3] and skips message 2, which is
+  // refused. Messages 0 and 1 stand as for a cut copy, the gap splits into [2, 2] and [3, 3] with
+  // index 2 held, and line B's packets 2 and 3 then complete packet 3 from message 2, so packet 4
+  // drains behind it.
   task automatic case_gap_close_part();
     localparam int Ch = 13;
     longint tag_s;
     longint tag_a;
+    longint tag_c;
     longint tag_b;
     if (bench.skipped("gap close part")) return;
     $display("case gap close part");
@@ -341,19 +343,22 @@ module tb_seq_judge #(
     void'(send(20, 0, Ch, LineA, 4, 2));
     bench.run_phase();
     bench.begin_phase();
+    tag_c = bench.next_tag;
     void'(bench.add_indices(0, 0, Ch, LineA, SessionOne, 3, '{0, 1, 3}));
     bench.run_phase();
     bench.begin_phase();
     tag_b = bench.next_tag;
     void'(send(0, 1, Ch, LineB, 2, 1));
-    void'(send(20, 1, Ch, LineB, 3, 2));
+    void'(send(20, 1, Ch, LineB, 3, 4));
     expect_item(Ch, RefMessage, LineB, 2, 0, tag_b);
-    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineB, 3, k, tag_b + 1 + k);
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineA, 3, k, tag_c + k);
+    for (int k = 2; k < 4; k++) expect_item(Ch, RefMessage, LineB, 3, k, tag_b + 1 + k);
     for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineA, 4, k, tag_a + k);
     bench.run_phase();
 
-    bench.own_counters[Ch][RefMessages] = 6;
-    bench.own_counters[Ch][RefRefused]  = 3;
+    bench.own_counters[Ch][RefMessages] = 8;
+    bench.own_counters[Ch][RefRefused]  = 1;
+    bench.own_counters[Ch][RefDupB]     = 2;
     bench.own_counters[Ch][RefGaps]     = 1;
   endtask
 
@@ -828,6 +833,59 @@ module tb_seq_judge #(
     bench.own_counters[Ch][RefGaps]      = 2;
   endtask
 
+  // Packet sequencing, line R's copy of packet 4 stops after messages 0 and 1, and the first
+  // message of packet 6 follows it. The run of packet 4 stands with index 2 held for the gap
+  // [4, 4], and packet 6 is refused, because the message that cut a run cannot start one. Whole
+  // copies of packets 4 and 6 then complete them, and line B fills the head gap.
+  task automatic case_recovery_run_cut();
+    localparam int Ch = 52;
+    longint tag_s;
+    longint tag_r;
+    longint tag_w;
+    longint tag_x;
+    longint tag_e;
+    if (bench.skipped("recovery run cut")) return;
+    $display("case recovered packet cut by the next packet");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 200);
+    bench.begin_phase();
+    tag_s = bench.next_tag;
+    for (int p = 0; p < 4; p++) void'(send(20 * p, 0, Ch, LineA, 1 + 2 * p, 1));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_r = send_part(0, bench.Recovery, Ch, RefLineR, 4, 0, 2, 1'b0);
+    for (int k = 0; k < 3; k++)
+      void'(bench.add_recovery(40 + 10 * k, Ch, KIND_MESSAGE, SessionOne, 6, k, 24, k == 2));
+    bench.run_phase();
+    bench.begin_phase();
+    tag_w = bench.next_tag;
+    for (int k = 0; k < 4; k++)
+      void'(bench.add_recovery(10 * k, Ch, KIND_MESSAGE, SessionOne, 4, k, 24, k == 3));
+    tag_x = bench.next_tag;
+    for (int k = 0; k < 3; k++)
+      void'(bench.add_recovery(100 + 10 * k, Ch, KIND_MESSAGE, SessionOne, 6, k, 24, k == 2));
+    bench.run_phase();
+    bench.begin_phase();
+    tag_e = bench.next_tag;
+    void'(send(0, 1, Ch, LineB, 2, 1));
+    expect_item(Ch, RefMessage, LineB, 2, 0, tag_e);
+    expect_item(Ch, RefMessage, LineA, 3, 0, tag_s + 1);
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, RefLineR, 4, k, tag_r + k);
+    for (int k = 2; k < 4; k++) expect_item(Ch, RefMessage, RefLineR, 4, k, tag_w + k);
+    expect_item(Ch, RefMessage, LineA, 5, 0, tag_s + 2);
+    for (int k = 0; k < 3; k++) expect_item(Ch, RefMessage, RefLineR, 6, k, tag_x + k);
+    expect_item(Ch, RefMessage, LineA, 7, 0, tag_s + 3);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages]  = 12;
+    bench.own_counters[Ch][RefRecovered] = 7;
+    bench.own_counters[Ch][RefDupR]      = 2;
+    bench.own_counters[Ch][RefRefused]   = 3;
+    bench.own_counters[Ch][RefGaps]      = 3;
+  endtask
+
   // Packet sequencing, four gaps are open when line B's cut copy of packet 3 would split [2, 3]
   // below it, so its two messages are refused and packet 3 stays missing whole. Line B's whole
   // copies then fill every gap.
@@ -1059,6 +1117,7 @@ module tb_seq_judge #(
     case_abort_in_gap_join();
     case_abort_in_gap_lost();
     case_abort_in_gap_recovered();
+    case_recovery_run_cut();
     case_abort_in_gap_no_slot();
     case_abort_under_head_gap();
     bench.check_all();
