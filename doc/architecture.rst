@@ -284,12 +284,14 @@ packet sequencing, the port takes no further descriptor until the classify stage
 descriptor and run the packet's close, so a port's next packet never meets the run of the previous
 one. Meanwhile the other port takes no descriptor of the same channel either, so the close is judged
 before every later message of its channel, as if the whole run were judged in the event of the
-closing descriptor. This holds for runs of a new
-session id as well, which close into the pending bank without waiting for the change.
+closing descriptor. This holds for runs of a new session id as well, which close into the pending
+bank without waiting for the change.
 
 The recovery input waits in the same way after a packet-sequenced line R descriptor that ends a
-packet of several messages or is aborted, and the ports take no descriptor of its channel meanwhile.
-An aborted descriptor whose run is discarded releases its source in its own event. The recovery
+packet of several messages or is aborted, and after the first message of a packet while the line R
+packet before it has not ended, because that message may cut the run of the packet before. The
+ports take no descriptor of its channel meanwhile. A descriptor that closes no run releases its
+source in its own event. The recovery
 input also takes no descriptor of a channel whose close a port waits for, and none while port 0
 holds two counts of duplicates (`Packet close`_).
 
@@ -359,12 +361,12 @@ entries of the state, each with the number of its slot, so the head gap is the f
 starts at E whenever E is below H. Position comparisons take offsets from E modulo the sequence
 width. The line health and the loaded settings sit in flops beside the RAM.
 
-Each gap also holds an index for its first position, which is 0 unless an aborted packet-sequenced
-copy left the start of that packet held (`Packet close`_). The messages of that packet below the
+Each gap also holds an index for its first position, which is 0 unless a packet-sequenced copy
+cut inside the gap left the start of that packet held (`Packet close`_). The messages of that packet below the
 index end the run before the gap, and the index is the one expected next when E reaches the gap. It
 takes RunCountW bits, because a run holds at most 512 messages. A gap that keeps its first position
 keeps its index, and a gap whose first position moves gets 0. Gaps of the pending bank always hold
-0, because an aborted run of a new id is discarded.
+0, because a cut run of a new id is discarded.
 
 A bank bit names the bank of hfh_gap that is current for the channel. The gaps of the current
 session use gap slots 0 to 3 of that bank, and the commands name a slot with the bank in bit 2.
@@ -550,36 +552,38 @@ it comes. A run that begins above the expected index is freed, and it is refused
 expected and counted as duplicate otherwise. A close inside a gap commits a run that starts at
 message 0 and ends the packet as the table gives. Where its packet is the first position of a gap
 that holds an index above 0, one close event first frees the messages below that index as
-duplicates, as at E, and the next commits the rest. A run that does not start at message 0, or that
-closes inside a gap without the end of its packet and was not aborted, is refused. A line R run
-closes by the same rules, and a line R message of another packet or with an index that does not
-follow the run discards the run, so the packet stays missing and is requested again. A line R
-message that follows the run joins it wherever its packet lies, unless it is at E with the expected
-index. The message that discards a run is judged without it, but it is refused where it would start
-a run of its own, because the discard is sent after the event's hold. A quota refusal of a
+duplicates, as at E, and the next commits the rest. A run that does not start at message 0 is
+refused. A line R run closes by the same rules. A line R message that follows the run joins it
+wherever its packet lies, unless it is at E with the expected index, and one of another packet or
+with an index that does not follow the run cuts the run. The message that cuts a run is judged
+without it, but it is refused where it would start a run of its own, because the run's close or
+discard is sent after the event's hold. A quota refusal of a
 provisional message discards the source's run (GAP_DISCARD), counts the refused message and every
 discarded one in REFUSED, and refuses the rest of the packet, so the packet stays missing and is
 recovered whole. The part of the packet that an earlier copy left held stays, so the packet is then
 completed by index.
 
-An aborted descriptor keeps the source's run, instead of discarding it, when the run belongs to
-the current session, starts at message 0, holds no refused message, and its packet p lies inside a
-gap or at E under the head gap. The packet's position stays in a gap with the index after the
-run's last message (interface specification, Packet sequencing). The run closes in close events as
-after a packet end. Messages below the index that the gap already holds for p are freed as
-duplicates first, and the rest is placed as follows.
+A run that opened inside a gap, from message 0 of its packet p, keeps what it holds when its copy
+ends without its last message: at an aborted descriptor, at a line R message that cuts it, or at
+the last message of a packet after the run refused a message that skipped an index or would have
+been the 513th. The packet's position stays in a gap
+with the index after the run's last message (interface specification, Packet sequencing). Such a
+run of the current session closes in close events as after a packet end, and other runs are
+discarded as above. Messages below the index that the gap already holds for p are freed as
+duplicates first, and the rest is placed by where p lies when the close is judged.
 
 ==============================================  ===========================================================================
-Packet p of the aborted run                     Placement of the messages that are left
+Packet p of the cut run                         Placement of the messages that are left
 ==============================================  ===========================================================================
-E, under the head gap                           drained from the expected index, which moves past the run's last message
+E                                               drained from the expected index, which moves past the run's last message
 the first position of a gap                     appended to the run before the gap (PLACE_APPEND), and the gap keeps its range with its index raised
 above the first position of gap [a, b]          [a, p - 1] keeps its slot, [p, b] takes a free slot with a fresh window and the raised index, and the run becomes the run between them (PLACE_NEW_RUN)
 above the first position, no free slot          freed and counted in REFUSED, and the packet stays missing whole
 ==============================================  ===========================================================================
 
-A run whose packet lies below E or at or above H when its close is judged, because an event of
-another input moved E or the gaps meanwhile, is freed as duplicate.
+A run whose packet lies below E when its close is judged, because its gap was lost or another copy
+closed the packet first, is freed as duplicate. A run that opened at or above H is discarded at an abort, also when a gap has opened over its packet
+since. A line R message of another channel discards the recovery input's run.
 
 Drain
 ~~~~~
