@@ -170,7 +170,7 @@ module hfh_seq_control
             recov_o.slot       = st.gaps[0].slot;
             recov_o.first      = st.gaps[0].first;
             recov_o.last       = st.gaps[0].last;
-            // a run that ends with the start of packet q + 1 drains it
+            // the run goes unless it reaches past the cut or ends with the held start of q + 1
             if (!position_below(
                     st.cut, next, mask_i
                 ) && !(next == st.cut && next_index != '0)) begin
