@@ -43,6 +43,13 @@ module hfh_seq_message
   assign piece    = piece_i;
   assign judged   = judge_i;
 
+  // A copy of a packet of the current session that opened its run inside a gap and ends without
+  // its last message, by an abort or, on line R, by a message that does not follow the run, keeps
+  // what the run holds. Its close places the run where the packet lies by then.
+  logic keep_run;
+  assign keep_run = packet_mode_i && st.synced && run_i.gap && run_i.open && run_i.count != '0
+      && run_i.channel == event_i.channel && run_i.session == st.session;
+
   always_comb begin
     logic              hold;
     logic              deliver;
@@ -66,15 +73,21 @@ module hfh_seq_message
     if (!settings_i.enable || !judged.line_used) begin
       // ignored and not counted
     end else if (message.aborted || message.kind == KIND_NONE) begin
-      if (run_i.open && run_i.count != '0) begin
-        out.command_valid[0]   = 1'b1;
+      out.run_write = 1'b1;
+      if (keep_run) begin
+        // the released messages stand, and the close places them like a packet end
+        out.run            = run_i;
+        out.run.closing    = 1'b1;
+        out.reinject_valid = 1'b1;
+        out.reinject.kind  = EV_CLOSE;
+      end else begin
+        out.command_valid[0]   = run_i.open && run_i.count != '0;
         out.command[0].op      = GAP_DISCARD;
         out.command[0].place   = PLACE_PROVISIONAL;
         out.command[0].port    = event_i.source[0];
         out.command[0].channel = run_i.channel;
+        out.run                = '0;
       end
-      out.run       = '0;
-      out.run_write = 1'b1;
     end else if (message.kind == KIND_HEARTBEAT) begin
       if (message.line == LINE_R) begin
         // dropped uncounted
@@ -280,6 +293,7 @@ module hfh_seq_message
           out.run.session = message.session;
           out.run.first   = message.position & mask_i;
           out.run.index   = message.index;
+          out.run.gap     = packet_mode_i && piece.region != REGION_ABOVE;
           out.run_write   = 1'b1;
           if (quota_grant_i) begin
             hold          = 1'b1;
@@ -310,9 +324,6 @@ module hfh_seq_message
         end
       end else if (apply) begin
         out.state = piece.state;
-        if (judged.action == PACKET_AT_E) begin
-          out.state.index = '0;
-        end
         if (hold) begin
           out.job.place     = piece.place;
           out.job.slot      = {cs_bank, piece.slot};
@@ -338,7 +349,13 @@ module hfh_seq_message
         out.recov       = piece.recov;
       end
     end
-    if (judged.run_drop) begin
+    if (judged.run_drop && keep_run) begin
+      out.run            = run_i;
+      out.run.closing    = 1'b1;
+      out.run_write      = 1'b1;
+      out.reinject_valid = 1'b1;
+      out.reinject.kind  = EV_CLOSE;
+    end else if (judged.run_drop) begin
       out.command_valid[2]   = run_i.open && run_i.count != '0;
       out.command[2].op      = GAP_DISCARD;
       out.command[2].place   = PLACE_PROVISIONAL;
