@@ -663,8 +663,10 @@ that gap's first position, with the index after the last held message as the
 packet's next expected index. Where the position lay above the gap's first
 position, the gap splits below it, as for any message inside a gap. A split
 that would need a fifth gap refuses the released messages, which are counted in
-REFUSED, and the packet stays missing whole. A later copy of the packet from any
-line completes it by index. Its messages below the next expected index are
+REFUSED, and the packet stays missing whole. A copy inside a gap that skips an
+index ends at the skip in the same way: its messages before the skip stand, and
+its later messages are refused and counted in REFUSED. A later copy of the packet
+from any line completes it by index. Its messages below the next expected index are
 duplicates and are counted in DUP_A, DUP_B or DUP_R, and the rest are held as
 above, so a copy that ends the packet closes the position and one that ends in
 error again raises the next expected index. Once the gaps below it have closed,

@@ -394,7 +394,9 @@ cases directly. Their waits are bounded in cycles, so a wait without end fails a
    * - seq_packet_abort_at_e
      - packet sequencing with GAP_WINDOW 1 tick at TICK_PERIOD 256: packets 1 to 3 of two messages on both lines, packet 4 of six messages lost on A and cut by FRAME_SPLIT on B after three messages, then a heartbeat naming packet 5 on each line. In mode REQUEST the request [4, 4] follows the window and the answer completes packet 4 by index (indexes 0 to 2 from B, 3 to 5 from R, DUP_R 3, GAPS 0). In mode NONE one GAP record [4, 4] follows indexes 0 to 2 (LOST 1, GAPS 0). Either outcome must come within 40 ticks of the heartbeats
    * - seq_packet_abort_in_gap
-     - packet sequencing in mode REQUEST. Line copy: A loses packets 5 and 6 and opens [5, 6] with packet 7, and B's packet 6 of six messages ends five bytes into its fourth message (FRAME_SPLIT) inside the gap, which splits it into [5, 5] and [6, 6] before the window expires. Both are requested, in either order, and packet 6 is delivered as indexes 0 to 2 from B with the time of B's frame and 3 to 5 from R (DUP_R 3). Recovery copy: packets 5 and 8 lost on both lines, the first answer for packet 8 is one frame flagged LAST, 30 bytes short of its packet length with tuser on its last beat, and the answer for packet 5 comes 2,000 cycles after its request. With RETRIES 3 packet 8 is indexes 0 to 5 from the cut frame and 6 from the retry (DUP_R 6), and with RETRIES 0 indexes 0 to 5 from the cut frame are followed by the GAP record [8, 8] (LOST 1). hfh_seq does not hold these messages yet, so the test is listed as known failing at its first check, and its recovery-copy cases have not run against the RTL
+     - packet sequencing in mode REQUEST. Line copy: A loses packets 5 and 6 and opens [5, 6] with packet 7, and B's packet 6 of six messages ends five bytes into its fourth message (FRAME_SPLIT) inside the gap, which splits it into [5, 5] and [6, 6] before the window expires. Both are requested, in either order, and packet 6 is delivered as indexes 0 to 2 from B with the time of B's frame and 3 to 5 from R (DUP_R 3). Recovery copy: packets 5 and 8 lost on both lines, the first answer for packet 8 is one frame flagged LAST, 30 bytes short of its packet length with tuser on its last beat, and the answer for packet 5 comes 2,000 cycles after its request. With RETRIES 3 packet 8 is indexes 0 to 5 from the cut frame and 6 from the retry (DUP_R 6), and with RETRIES 0 indexes 0 to 5 from the cut frame are followed by the GAP record [8, 8] (LOST 1)
+   * - seq_packet_partial_in_gap
+     - packets held in part inside a gap, one channel each, in packet sequencing, every record and counter compared with the model: B's copy cut at the bottom of [5, 6] and completed by A's late whole copy (DUP_A for the messages below the held index); B's copy cut strictly inside [3, 5], which splits it into [3, 3] and [4, 5], both recovered; two cut copies of packet 4 from B and A, the second releasing more, completed by the answer; in mode NONE a cut copy inside [2, 5] whose held messages come between the GAP records of the two parts; and a cut copy that would need a fifth gap, whose messages are refused and counted in REFUSED before the packet is recovered whole
 
 Corner cases
 ------------

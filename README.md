@@ -45,7 +45,7 @@ The top level hfh is built with every unit and runs end to end: a message travel
 | hfh_ring | ring, ring_smoke | pass |
 | hfh_delivery | delivery_cut_packet, delivery_publish_urgent, delivery_space_credit, delivery_threshold_floor, delivery_fairness, delivery_perf, delivery_write_rate | delivery_perf is listed as known failing, the others pass |
 | hfh (whole block), traffic and delivery | top_smoke, top_multi, top_ab_split, top_heartbeat_gap, top_packet_seq, top_ring_end, top_random, top_reset, top_back_to_back, top_long_short, top_overload, top_urgent_overload, top_latency, top_latency_frames, top_write_rate, top_fairness, top_config_change | top_latency and top_latency_frames are listed as known failing, the others pass |
-| hfh, sequencing and sessions | top_session, top_session_hold, top_session_straddle, seq_corrupted_session_frame, seq_session_lagging_line, seq_start_across_session_change, seq_forward_write_back, seq_drain_stranded_append, seq_provisional_both_lines, seq_packet_abort_at_e, seq_packet_abort_in_gap | seq_packet_abort_in_gap is listed as known failing, the others pass |
+| hfh, sequencing and sessions | top_session, top_session_hold, top_session_straddle, seq_corrupted_session_frame, seq_session_lagging_line, seq_start_across_session_change, seq_forward_write_back, seq_drain_stranded_append, seq_provisional_both_lines, seq_packet_abort_at_e, seq_packet_abort_in_gap, seq_packet_partial_in_gap | pass |
 | hfh, reorder buffer and gaps | gap_ab_loss, gap_exhaust, gap_review, gap_drain_report_after_output, top_drain_append, top_drain_pause, top_packet_mode, top_quota_change, top_quota_lower, top_reset_cells | pass |
 | hfh, recovery | top_recovery, recov_retry, recov_snapshot, recov_lanes, recov_session, recov_server_faults, recov_grown_gap_rerequest, recov_late_response_after_reuse, recov_many_outstanding, recov_snapshot_cut_boundary, recov_snapshot_cut_inside, recov_close_reuse, recov_empty_last, recov_lost_bound, top_isolation | top_isolation is listed as known failing, the others pass |
 
@@ -107,7 +107,7 @@ dv/mutants/mutants.tsv holds one-line faults that are deliberately planted in a 
 
 ## Known issues
 
-This tree is not marked as release 1.0. make model has not been run on the sequencing changes of this tree, make synth at full size has not finished, make pnr has laid out two of the ten units with today's constraints, top_smoke has not run on the netlist, the messages that a packet-sequenced copy released inside a gap before an error are still discarded (seq_packet_abort_in_gap), and the link-write queue of hfh_buf can overflow under a rate that no rule of the specification excludes (formal-buf-links), which would corrupt a chain.
+This tree is not marked as release 1.0. make model has not been run on the sequencing changes of this tree, make synth at full size has not finished, make pnr has laid out two of the ten units with today's constraints, top_smoke has not run on the netlist, and the link-write queue of hfh_buf can overflow under a rate that no rule of the specification excludes (formal-buf-links), which would corrupt a chain.
 
 Features not complete:
 
@@ -118,7 +118,6 @@ Features not complete:
 Failing tests, listed in dv/known_failing.txt:
 
 - delivery_perf (figures latency-16-rings and write-limit-rate), top_latency (latency), top_latency_frames (latency) and top_isolation (latency and latency-growth): the misses below. They run in `make test` and fail it on anything else.
-- seq_packet_abort_in_gap (failed-at:line-copy-released-messages): the packet-sequencing defect below. It is excused only when it stops at that check, so its recovery-copy cases behind it have not run on the RTL.
 - formal-buf-links: the link-write queue overflow above, listed the same way for make formal.
 - gate-smoke: top_smoke on the synthesized netlist, whose Verilator build ran out of the memory allowed to it (above).
 
@@ -133,13 +132,13 @@ Targets not met and open design points:
 - Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50): hfh_rx_parse meets every layout rule with today's constraints, which time a unit's rst_ni from the synchronizer's release (doc/implementation.rst, Constraints). hfh_sched met them with the earlier constraints, and has no path from rst_ni to an output. The other eight units have not been laid out with today's RTL and constraints, so make pnr as a whole is listed as missed. The first attempt at hfh_rx_parse in this tree was stopped by the kernel for lack of memory in detailed routing and resumed from its global route.
 - Whole-block synthesis: `make synth` at full size has not finished in four attempts. The furthest, on this tree's predecessor, reached the optimization loop of the fine synthesis (synth -run fine:, after the large modules were kept as their own netlist modules) in 156 minutes at 6.7 GB, and was stopped to free the machine for the CI run. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes. At the pnr size the whole block synthesized in 82 minutes at 4.1 GB (make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f): 1,794,217 cells, 853 of them RAM macros, 426,062 um2. Its timing before placement fails by up to 150 ns, on paths from the reset synchronizer and from m_axi_i, whose nets drive tens of thousands of pins without the buffering that placement adds, so that figure says nothing of the logic depth. 96,737 endpoints fail.
 - Area: hfh_regs takes 188,775 cells before placement at full size (make synth-unit), down from 213,300: hfh_regs_channel 88,570, hfh_regs_stats 41,664, hfh_regs_global 29,936, hfh_regs_port 9,337 and 17,369 in the 17 RAM wrappers. About 60,000 of them hold the committed channel settings in flops at 4 cells a bit. doc/architecture.rst (hfh_regs) gives the plan field by field: the urgent kinds (32,768 cells) would move to a RAM copy in each hfh_fanout lane, and the arbitration mode, gap window and line timeout (8,704 cells) would travel with the commit to hfh_seq, which changes the ports of those units and is not built. The counter banks keep their view copies, because every statistics source can count in every cycle, so a read scheduled into idle cycles would have no bound.
-- Packet sequencing: the messages that a packet inside a gap released before its copy ended in error (a MAC error, a framing error, or a recovery response ending in RESPONSE_ERROR or short of its packet length) are discarded with its provisional run instead of standing, so the packet is recovered or lost whole (interface specification, Framing errors and Packet sequencing). Keeping them needs the held part of a packet recorded with its gap, and is not built.
+- Packet sequencing, packets held in part inside a gap (found by reasoning, not tested, each a difference between hfh_seq and the sequencing model): a copy of a packet inside a gap is held in hfh_seq as a provisional run until it closes, so when E reaches the packet while one line's copy is still arriving, the other line's or line R's copy of the same packet is delivered at E and the arriving copy's messages become duplicates, where the interface specification holds the arriving messages as they come and delivers them first. A line R message of another channel ends a recovery run that opened inside a gap without keeping its messages, uncounted, where the model keeps them. A packet inside a gap holds at most 512 messages in hfh_seq, which refuses the rest, and the model has no such limit.
 - Packet sequencing: the first run of an unsynchronized channel that starts in the middle of a packet still synchronizes the channel and drains without the packet's first messages, where the rule for a packet above H refuses such a run. Only a feed whose packets do not start at index 0, or a start that meets a packet already in progress, reaches it.
 - One position held by both lines: a port's copy is a duplicate while the other port's open run holds its position, but when the leading line changes inside a packet, both runs hold the positions after the change until the first closes, so a reservation below that overlap can still refuse them. The later run's close then opens and counts a gap that the earlier run fills. The new compare of hfh_seq_judge (a 64-bit subtract and the 80-bit session compare) lies on the quota request path of hfh_seq, which has not been timed since.
 - Session change during a snapshot (found by reading, not tested): hfh_seq keeps its snapshot flag set from SNAP_BEGIN to SNAP_END, and the session change does not clear it, so after a snapshot abandoned by a session change a later SNAP_BEGIN of the new session would be dropped uncounted, and a SNAP_END arriving during step 1 of the change is still delivered.
 - The recovery model (dv/model/recovery.m) opens a new gap above a tail gap in its SNAPSHOT state, where hfh_seq extends any tail gap that is not lost (found by reading). The sequencing model takes a synchronizing heartbeat as optional, because hfh_seq judges it again after a message of the other port may have moved E. The expected records of the snapshot cut and packet-close cases of seq_judge are written from the specification, because the model has no snapshots and holds a packet inside a gap message by message.
 - hfh_recov: a message longer than about 540 bytes, or a channel with packet sequencing, needs retries of at least 1, because only the full-chunk retry carries it. An empty LAST frame falls back to the request timeout when frame 4 cuts a packet before its first descriptor or a request has 31 packets in flight. Requests are picked by context index, so a large request waiting for 88 units can be passed by smaller ones. A close frees its context without comparing its range, which is safe because the snapshot cut no longer reports a slot closed twice (close_frees_its_slot_a covers the closes of hfh_seq_control, not those of hfh_seq_piece). The lost-range confirmation assumes that hfh_seq handles a lane's commands in order, and it cannot tell a dropped RECOV_LOST from a gap that shrank after its lost mark, because the RECOV_RANGE answer does not carry the gap's lost state, so such a gap is asked for again with its retries restored and its GAP record names a shorter range (found by reading). The fix needs hfh_seq to report the lost state in its range answer, which is not built.
-- hfh_gap: a flush waits one cycle longer since its stop is registered, a subscription change reaches the drain pause one cycle later since the drain hold of each channel is registered, and the skip count of a cut assumes that a run holds fewer positions than there are cells. The recovery input of hfh_seq waits about three cycles after each packet-sequenced line R packet of several messages, whose close is a follow-up event, and while a port's close of the same channel is pending (not measured at the top level). An aborted recovery run, a quota refusal inside one, E reaching the packet of an open recovery run and a line R message that discards the run it does not follow are built but not exercised by a test. A line R message on an unsynchronized channel counts DUP_R in hfh_seq and STALE in the sequencing model (found by reading).
+- hfh_gap: a flush waits one cycle longer since its stop is registered, a subscription change reaches the drain pause one cycle later since the drain hold of each channel is registered, and the skip count of a cut assumes that a run holds fewer positions than there are cells. The recovery input of hfh_seq waits about three cycles after each packet-sequenced line R packet of several messages, whose close is a follow-up event, after an aborted one, at the first message of a packet while the packet before is still open, and while a port's close of the same channel is pending (not measured at the top level). A quota refusal inside a recovery run and E reaching the packet of an open recovery run are built but not exercised by a test. An aborted recovery run inside a gap is exercised by seq_packet_abort_in_gap, and a line R run cut by the next packet by seq_judge. A line R message on an unsynchronized channel counts DUP_R in hfh_seq and STALE in the sequencing model (found by reading).
 - The bank supply rule of hfh_buf refuses a hold, within its reservation too, when the free cells outside the fullest bank do not cover every granted and unwritten cell of both lanes, so near the total only one lane at a time is granted.
 - The lagging-line rule (doc/protocol.rst, rule 13) is model-checked, but its exception for a down partner line is outside the model and adopts whichever session arrives first.
 - A refused position above four open gaps waits for a later message or heartbeat to open its gap, so a feed that ends while four gaps are open leaves its last positions unnamed until the next heartbeat. A SNAP_BEGIN for a draining channel holds the lane's recovery input until the drain ends.
