@@ -507,7 +507,8 @@ extends the tail gap when that gap ends at H and is not lost, and then opens no
 gap and leaves GAPS unchanged.
 
 A gap has a window of ``gap_window`` ticks, started when it opens, for the other
-line to fill it. In ``A_ONLY`` and ``B_ONLY`` modes, and in ``AB`` mode for a
+line to fill it. The upper part of a split gap starts a window of its own, and
+the upper part of a lost gap is lost. In ``A_ONLY`` and ``B_ONLY`` modes, and in ``AB`` mode for a
 gap opened while the other line is down, a gap skips its window. When the window
 expires, the gap is recovered according to the channel's recovery mode.
 
@@ -652,7 +653,8 @@ answer. Messages of packet E below the next expected index are duplicates and
 are counted in DUP_A, DUP_B or DUP_R. When the gap is lost, its GAP record
 follows the delivered messages of packet E and names the gap's range [E, *b*],
 E moves to *b* + 1 with the index at 0, and later messages of packet E are
-duplicates. A gap that covers only a partly delivered packet E does not
+duplicates. The same holds for a copy of a packet of the lost range that is still
+arriving when the gap is lost. A gap that covers only a partly delivered packet E does not
 increment GAPS, because it only bounds the wait for a packet that has started.
 
 A packet inside a gap leaves the gap only when its last message is held. When a
