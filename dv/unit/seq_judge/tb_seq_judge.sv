@@ -977,6 +977,48 @@ module tb_seq_judge #(
     bench.own_counters[Ch][RefGaps]     = 1;
   endtask
 
+  // Packet sequencing on a channel with no reservation and a cap of two cells. Line A's packet 3
+  // of four one-cell messages lies above H, so message 2 is refused by the quota, messages 0 and 1
+  // are discarded with it, and the last message is refused as the rest of the packet. Packet 3
+  // stays uncovered until packet 4 opens [2, 3] over it, and line B then delivers packets 2 and
+  // 3 whole, so packet 4 drains.
+  task automatic case_quota_in_packet();
+    localparam int Ch = 53;
+    longint refused;
+    longint gaps;
+    longint messages;
+    if (bench.skipped("quota in packet")) return;
+    $display("case quota refusal inside a provisional packet");
+    bench.commit(Ch, 1'b1, 2, RefAb, RefNone, 200, 0, 0, 2);
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 3, 4));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 4, 1));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 1, Ch, LineB, 2, 1));
+    void'(send(20, 1, Ch, LineB, 3, 4));
+    bench.run_phase();
+    bench.settle();
+
+    // the model must have taken the refusal inside the packet, or the case tests nothing
+    refused = hfh_ref_seq_counter(Ch, RefRefused);
+    gaps = hfh_ref_seq_counter(Ch, RefGaps);
+    messages = hfh_ref_seq_counter(Ch, RefMessages);
+    if (refused != 4 || gaps != 1 || messages != 7)
+      bench.fail($sformatf(
+                 "channel %0d: the model counts REFUSED %0d, GAPS %0d, MESSAGES %0d",
+                 Ch,
+                 refused,
+                 gaps,
+                 messages
+                 ));
+  endtask
+
   // random A/B feeds with skew, loss and different packet boundaries on both lines
   typedef struct {
     int at;
@@ -1120,6 +1162,7 @@ module tb_seq_judge #(
     case_recovery_run_cut();
     case_abort_in_gap_no_slot();
     case_abort_under_head_gap();
+    case_quota_in_packet();
     bench.check_all();
 
     bench.beat_stall_percent = 10;
