@@ -166,7 +166,7 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the top-level test
    * - frame
      - every profile field width and byte order, count and no count, message and packet sequencing, heartbeats, session ids, FRAME_SPLIT, FRAME_COUNT and OVERRUN, the aborted descriptor after one or more messages and none before any, rollback of cut messages, stamps, back-to-back frames under the FIFO assertions, frame 4 with line R
    * - seq_judge
-     - one lane against the sequencing model (dv/ref/hfh_ref_seq.c) and a test-only model of hfh_gap, hfh_buf and hfh_recov (dv/unit/seq_common), comparing every lane item, its bytes and the counter increments per channel: first-packet synchronization, cut-through, duplicates of both lines, fills at the bottom, top and middle of gaps and of a whole gap, the fifth-gap refusal, heartbeats at E and above H with the gap lost at window expiry, provisional abort, the 512-message table limit, a long message ahead of a short one on A (design review D4), A and B aligned at one message per cycle and B two cycles behind (D10, and the forwarding counterexample), then three rounds of random A/B feeds with skew, loss, different packet boundaries per line, heartbeats, A_ONLY and B_ONLY, a 4-byte sequence that wraps and packet sequencing, with beat backpressure, drain pauses and command stalls. A line R resend of a packet-sequenced packet E from message 0 after line B delivered part of it is checked against the model. Six directed cases are checked against records and counters that the test writes from the rules of the specification instead of the model: a quota refusal of message 0 of packet E while the channel drains, whose later messages are refused, a provisional packet that the other line delivers in part, whose close drains the rest, a snapshot whose cut closes the head gap and drains the run behind it from q + 1 (the model has no snapshots), a packet-sequenced run inside a gap that skips an index and so closes without the end of its packet and is refused (the model holds a packet inside a gap message by message), three packets that both lines carry in the same cycles on a channel of eight cells, where line B's copies are duplicates of line A's runs and nothing is refused, and a first packet on which line B takes the lead at its fourth message, whose run closes first, synchronizes at the packet's message 0 and opens a gap that line A's close fills. Two more follow the rule for the rest of a partly delivered packet E (interface specification, Packet sequencing): an aborted copy of packet E with no later packet, and a heartbeat at E + 1 after line A skipped an index of packet E, each opening [E, E] uncounted in GAPS, lost at window expiry in recovery mode NONE, with the other line's later copy of packet E as duplicates. The first two also run alone as the test seq_packet_rules. Not covered yet: a reset in mid-traffic
+     - one lane against the sequencing model (dv/ref/hfh_ref_seq.c) and a test-only model of hfh_gap, hfh_buf and hfh_recov (dv/unit/seq_common), comparing every lane item, its bytes and the counter increments per channel: first-packet synchronization, cut-through, duplicates of both lines, fills at the bottom, top and middle of gaps and of a whole gap, the fifth-gap refusal, heartbeats at E and above H with the gap lost at window expiry, provisional abort, the 512-message table limit, a long message ahead of a short one on A (design review D4), A and B aligned at one message per cycle and B two cycles behind (D10, and the forwarding counterexample), then three rounds of random A/B feeds with skew, loss, different packet boundaries per line, heartbeats, A_ONLY and B_ONLY, a 4-byte sequence that wraps and packet sequencing, with beat backpressure, drain pauses and command stalls. A line R resend of a packet-sequenced packet E from message 0 after line B delivered part of it is checked against the model. Six directed cases are checked against records and counters that the test writes from the rules of the specification instead of the model: a quota refusal of message 0 of packet E while the channel drains, whose later messages are refused, a provisional packet that the other line delivers in part, whose close drains the rest, a snapshot whose cut closes the head gap and drains the run behind it from q + 1 (the model has no snapshots), a packet-sequenced copy inside a gap that skips an index, whose messages before the skip stand while the gap splits below its packet (the model holds a packet inside a gap message by message), three packets that both lines carry in the same cycles on a channel of eight cells, where line B's copies are duplicates of line A's runs and nothing is refused, and a first packet on which line B takes the lead at its fourth message, whose run closes first, synchronizes at the packet's message 0 and opens a gap that line A's close fills. Two more follow the rule for the rest of a partly delivered packet E (interface specification, Packet sequencing): an aborted copy of packet E with no later packet, and a heartbeat at E + 1 after line A skipped an index of packet E, each opening [E, E] uncounted in GAPS, lost at window expiry in recovery mode NONE, with the other line's later copy of packet E as duplicates. Seven compare packet-sequenced copies cut inside a gap with the model: cut above the gap's first packet, which splits the gap, cut at a whole gap and cut again by a longer copy, a gap lost over a held part, a held part completed by recovery, a line R run cut by the next packet, a cut that would need a fifth gap, whose messages are refused, and a copy cut under the head gap. One more has a provisional packet's third message refused by the quota, so the packet's held messages are discarded, the rest is refused and line B delivers the packet whole. The first two also run alone as the test seq_packet_rules. Not covered yet: a reset in mid-traffic
    * - seq_order
      - the rounds of seq_judge with the delivery order checker of dv/formal bound into hfh_seq, which asserts that within an epoch the MESSAGE items of a channel leave with rising position (modulo the sequence width) and index
    * - seq_drain_lost_part

@@ -170,7 +170,7 @@ Every figure below is from seed 1 unless it says otherwise.
 | end to end, one port, one channel, one ring | every record as the model predicts | 1,519 records compared byte for byte with two wraps (top_smoke) | test |
 | protocol models | every state explored, no error, within 300 s each | recovery 638,757 states in 134 s, pipeline 631,135 states in 275 s, on a loaded machine, in an earlier run on a tree before this one's sequencing and recovery changes (not run again) | model |
 | formal proofs | every proof passes, bounded ones with their depth | missed: hfh_buf cell pool at 8 cells, 2 banks and 2 channels bounded at depth 7, hfh_ring publish rule at 1 data ring and 8 write slots bounded at depth 12, hfh_fanout positions, GAP ranges and whole packets at 2 channels and 2 rings bounded at depth 9, each passed (11 s, 52 s and 29 s in the last CI run); the hfh_buf link-write queue proof fails with an overflow trace at step 11 of 12 (listed as formal-buf-links); hfh_seq has no proof, and its delivery order checker runs in simulation in seq_order, which passes | formal |
-| mutants killed | 30 of 30, at most two waived | 34 rows for 10 units, all run by make mutants in CI: 30 drawn, M32 placed by hand on the forwarding compare of hfh_regs_stats, and M33 to M35 placed by hand to bring back the hfh_sched rows M07 to M09 of the earlier grant-based hfh_sched, whose lines are gone, with the same faults on the lines of today's hfh_sched that do those jobs; 27 killed (M33 and M35 by sched, M24 now by seq_judge), 5 proved equivalent on the current RTL by Yosys equiv_make, equiv_simple and equiv_induct, each proof run by make mutants with its row (M10, M15, M19, M30, M34), and 2 waived with their reasons (M06 argued from the code, M16 proved by a Yosys SAT miter that masks the append fields of hfh_gap_place while append_valid_o is low, which no specification declares); 0 survivors without cover | mutants |
+| mutants killed | 30 of 30, at most two waived | 34 rows for 10 units, all run by make mutants in CI: 30 drawn (M25 retired when its line of hfh_seq_close was rewritten, and M36 drawn for hfh_seq in its place), M32 placed by hand on the forwarding compare of hfh_regs_stats, and M33 to M35 placed by hand to bring back the hfh_sched rows M07 to M09 of the earlier grant-based hfh_sched, whose lines are gone, with the same faults on the lines of today's hfh_sched that do those jobs; 27 killed (M33 and M35 by sched, M24 and M36 by seq_judge), 5 proved equivalent on the current RTL by Yosys equiv_make, equiv_simple and equiv_induct, each proof run by make mutants with its row (M10, M15, M19, M30, M34), and 2 waived with their reasons (M06 argued from the code, M16 proved by a Yosys SAT miter that masks the append fields of hfh_gap_place while append_valid_o is low, which no specification declares); 0 survivors without cover | mutants |
 | line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.0% of lines and 96.9% of branches of rtl/ over every passing test, unit and top; 30 of 138 cover bins never hit, each named with its reason in dv/cover/unhit_bins.txt | coverage |
 | timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree's predecessor; hfh_ring +208 ps at the pnr size with four staging blocks per ring, not timed with eight; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
 | whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues). At the pnr size the block synthesized in 82 minutes at 4.1 GB with 1,794,217 cells, and its timing before placement fails by up to 150 ns on unbuffered reset and input nets | synth, synth-unit |
