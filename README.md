@@ -147,7 +147,7 @@ Targets not met and open design points:
 - hfh_frame delays a payload beat by 4 to 6 cycles depending on how the payload falls across beats, so first arrival between two copies completing within two cycles of each other is decided inside the block. hfh_frame busy_o, and so COMMIT.PENDING, can stay high across packets while messages under 16 bytes keep its input buffer backed up.
 - The largest record a ring takes is half its size less 32 bytes, and a packet whose flit bound exceeds it is dropped whole, so a 4 KiB ring drops packets of more than 31 flits.
 - The testbench: the stage monitor stamps the arbiter's pick at the port descriptor handshake, takes the hfh_seq verdict and the lane output as one event, infers the fanout queue write from the queue counts, and stamps the hfh_sched choice one cycle late at its registered pop. top_config_change never commits inside one of the channel's own packets. top_reset does not run a MAC reset alone or a recovery source reset alone, because the MAC model cannot cut a frame. recov_close_reuse cannot show that its sweep hit the window between two close reports, which the design no longer has.
-- CI time: `.ci/run` took 62 minutes (3,724 s from lint to mutants) against the half hour aimed at, with unit layouts running beside it on 6 to 11 threads at low priority (46 minutes in the run before, with one layout on two cores). The shared top-level build with coverage takes most of it beside the unit builds and the mutant copies, and top_fairness (12 minutes), top_recovery and top_isolation each simulate for several minutes after it.
+- CI time: `.ci/run` took 62 minutes (3,724 s from lint to mutants) against the half hour aimed at, with unit layouts running beside it on up to ten threads at low priority (46 minutes in the run before, with one layout on two cores). The shared top-level build with coverage takes most of it beside the unit builds and the mutant copies, and top_fairness (12 minutes), top_recovery and top_isolation each simulate for several minutes after it.
 - Coverage: see the coverage row below. The sequencing cover groups are bound to hfh_seq_judge, and their line R rows above H and at E while draining, the commit piece that splits a gap, and the refusal for lack of a fifth slot are not hit. Several cover points repeat a branch condition of the RTL, so they drift when the RTL changes, and make coverage then fails until dv/cover/unhit_bins.txt follows.
 - The protocol models were not run again after this tree's changes to the snapshot cut, the lost-range confirmation, the provisional run of the recovery input and the DRAINED report, so none of these is model-checked.
 
@@ -176,4 +176,4 @@ Every figure below is from seed 1 unless it says otherwise.
 | whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues). At the pnr size the block synthesized in 82 minutes at 4.1 GB with 1,794,217 cells, and its timing before placement fails by up to 150 ns on unbuffered reset and input nets | synth, synth-unit |
 | reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed for make pnr as a whole: hfh_rx_parse met it with today's constraints, 23,688 cells and 4 macros, 3,935 um2, every net routed, 0 DRC violations, setup +899 ps and hold +75 ps at WC, setup +1,133 ps and hold +14 ps at BC; hfh_sched met it with the earlier constraints, 20,750 cells, 2,327 um2, 0 DRC violations, setup +177 ps and hold +68 ps at WC, setup +958 ps and hold +31 ps at BC. The other eight units were not laid out | pnr-unit |
 | gate level, pnr-size netlist of the whole block | passes top_smoke, and leaves reset from x with every control output known | missed: the x-start check passes on the netlist cut to the fan-in of every valid, ready and irq output and the AXI4-Lite responses (1,259,890 of 1,795,070 cells kept by Yosys opt_clean), every checked bit 0 or 1 in the last cycle of reset and in the 64 cycles from the fourth after the release; top_smoke did not run on the netlist (Verilator stopped at 8.5 GB) | gate |
-| CI run time | half an hour on eight cores | missed: 62 minutes (3,724 s) from lint to mutants on a fresh clone of this tree with an empty HOME on this machine's 8 cores, of which make test with coverage took 3,483 s (the shared top-level build 3,010 s of it), make formal 30 s and make coverage 2 s; unit layouts ran beside it at low priority on 6 to 11 threads | .ci/run |
+| CI run time | half an hour on eight cores | missed: 62 minutes (3,724 s) from lint to mutants on a fresh clone of this tree with an empty HOME on this machine's 8 cores, of which make test with coverage took 3,483 s (the shared top-level build 3,010 s of it), make formal 30 s and make coverage 2 s; unit layouts ran beside it at low priority on up to ten threads | .ci/run |
