@@ -237,16 +237,21 @@ hfh (pnr)      make synth-unit UNIT=hfh        1,794,217  426,062    -150,152   
                SYNTH_FILELIST=rtl/hfh_pnr.f                                       nets before placement, 82 min
 hfh_regs       make synth-unit (full)          188,775               +650
 hfh_ring       make synth-unit (pnr)                                 +208
-hfh_sched      make pnr-unit                   20,750     2,327      +177         WC hold +68, BC setup +958,
-                                                                                  BC hold +31, 0 DRC
+hfh_sched      make pnr-unit                   19,293     2,221      +131         WC hold +27, BC setup +891,
+                                                                                  BC hold +23, 0 DRC
 hfh_rx_parse   make pnr-unit                   23,688     3,935      +899         WC hold +75, BC setup +1,133,
                                                                                   BC hold +14, 0 DRC
 =============  ==============================  =========  =========  ===========  ============================
 
-The hfh_rx_parse row was measured with the 300 ps reset delay and 4 macros. The hfh_sched row was
-measured while rst_ni was timed as a data input, with 1,560 ps of input delay, and hfh_sched has no
-path from rst_ni to an output. In that earlier constraint the one failing path of hfh_rx_parse went
-from rst_ni to s_tready_o (setup -59 ps at WC), which the 300 ps delay now leaves time for.
+The hfh_sched row was measured with the constraints of `Constraints`_ as they stand. The
+hfh_rx_parse row is from an earlier tree, with the 300 ps reset delay but with port delays counted
+from the ideal edge, and 4 macros. Before the 300 ps reset delay its one failing path went from
+rst_ni to s_tready_o (setup -59 ps at WC).
+
+The other units have no layout row. Before placement at the pnr size they hold hfh_frame 56,029
+cells, hfh_gap 84,302, hfh_fanout 89,514, hfh_recov 113,446, hfh_ring 151,919, hfh_seq 218,316
+and hfh_buf 410,787, above the 40,000 cells of one layout run, and detailed routing took 11 to
+13 GB for 56,000 to 84,000 cells. The README lists how far each run got.
 The whole block at full size has not finished synthesis (furthest stage the fine
 synthesis, 156 minutes at 6.7 GB). The timing of the other units before placement is given in the
 README with the tree each figure was taken on.
