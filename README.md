@@ -112,7 +112,7 @@ This tree is not marked as release 1.0. make model has not been run on the seque
 Features not complete:
 
 - Committed channel settings and subscriptions are held in flops in hfh_regs (about 15 kbit at full size) and distributed as arrays, which breaks the rule that an array over 4,096 bits sits behind a RAM wrapper, taken as the sum of a unit's arrays. hfh_recov now keeps its context credit, deadline and retries behind hfh_ram_1r1w, and the fields left in flops take 3,136 bits.
-- `make pnr` lays out each unit at the pnr size on its own (see Build and test), because the block at the pnr size has 1,794,217 cells before placement. At that size eight of the ten units are still above the 40,000 cells of one layout run (before placement: hfh_frame 56,029, hfh_gap 84,302, hfh_fanout 89,514, hfh_recov 113,446, hfh_ring 151,919, hfh_seq 218,316 and hfh_buf 410,787; hfh_regs not counted), and detailed routing took 11 to 13 GB for 56,000 to 84,000 cells on this machine of 24 GB, so the units above about 100,000 cells cannot be routed here and the others only one at a time. A layout size below the pnr size for those units, or a split into their submodules with port budgets, is not built. The x-start check of `make gate` passes on the whole pnr-size netlist of an earlier tree, run in Icarus on its cut to the fan-in of the checked outputs (1,259,890 of 1,795,070 cells, compiled in 299 s at 9.0 GB), and was not run again on this tree. top_smoke has not run on the netlist, because the Verilator build of the whole netlist passed 8.5 GB in its front end and was stopped, and it is listed as gate-smoke. top_smoke passes from rtl/ at both sizes (make gate-smoke-rtl).
+- `make pnr` lays out each unit at the pnr size on its own (see Build and test), because the block at the pnr size has 1,794,217 cells before placement. At that size eight of the ten units are still above the 40,000 cells of one layout run (before placement: hfh_frame 56,029, hfh_gap 84,302, hfh_fanout 89,514, hfh_recov 113,446, hfh_ring 151,919, hfh_seq 218,316 and hfh_buf 410,787; hfh_regs not counted), and detailed routing passed 23 GB for hfh_gap's 84,302 cells on this machine of 24 GB, so only the smallest units can be routed here, one at a time. A layout size below the pnr size for those units, or a split into their submodules with port budgets, is not built. The x-start check of `make gate` passes on the whole pnr-size netlist of an earlier tree, run in Icarus on its cut to the fan-in of the checked outputs (1,259,890 of 1,795,070 cells, compiled in 299 s at 9.0 GB), and was not run again on this tree. top_smoke has not run on the netlist, because the Verilator build of the whole netlist passed 8.5 GB in its front end and was stopped, and it is listed as gate-smoke. top_smoke passes from rtl/ at both sizes (make gate-smoke-rtl).
 - make formal proves the hfh_buf cell pool (depth 7), hfh_ring's publish rule (depth 12, which reaches only the first publish after reset, so a ring wrap is out of reach) and hfh_fanout's positions, GAP ranges and whole packets (depth 9), each bounded. hfh_seq has no proof, because a formal top needs its whole neighbourhood and hfh_pkg fixes the sequence width at 64 bits; its delivery order checker runs in seq_order, bound into hfh_seq. The link-write queue proof of hfh_buf fails with a trace: two link writes into one bank in each of eight cycles running overflow the queue of eight, which drains one a cycle, and no rule of the specification bounds how often hfh_gap links into one bank.
 
 Failing tests, listed in dv/known_failing.txt:
