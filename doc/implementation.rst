@@ -239,14 +239,13 @@ hfh_regs       make synth-unit (full)          188,775               +650
 hfh_ring       make synth-unit (pnr)                                 +208
 hfh_sched      make pnr-unit                   19,293     2,221      +131         WC hold +27, BC setup +891,
                                                                                   BC hold +23, 0 DRC
-hfh_rx_parse   make pnr-unit                   23,688     3,935      +899         WC hold +75, BC setup +1,133,
-                                                                                  BC hold +14, 0 DRC
+hfh_rx_parse   make pnr-unit                   20,124     3,674      +1,023       WC hold +54, BC setup +1,206,
+                                                                                  BC hold +13, 0 DRC, 4 macros
 =============  ==============================  =========  =========  ===========  ============================
 
-The hfh_sched row was measured with the constraints of `Constraints`_ as they stand. The
-hfh_rx_parse row is from an earlier tree, with the 300 ps reset delay but with port delays counted
-from the ideal edge, and 4 macros. Before the 300 ps reset delay its one failing path went from
-rst_ni to s_tready_o (setup -59 ps at WC).
+The hfh_sched and hfh_rx_parse rows were measured with the constraints of `Constraints`_ as they
+stand. Before the 300 ps reset delay the one failing path of hfh_rx_parse went from rst_ni to
+s_tready_o (setup -59 ps at WC).
 
 The other units have no layout row. Before placement at the pnr size they hold hfh_frame 56,029
 cells, hfh_gap 84,302, hfh_fanout 89,514, hfh_recov 113,446, hfh_ring 151,919, hfh_seq 218,316
