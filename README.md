@@ -112,7 +112,7 @@ This tree is not marked as release 1.0. make model has not been run on the seque
 Features not complete:
 
 - Committed channel settings and subscriptions are held in flops in hfh_regs (about 15 kbit at full size) and distributed as arrays, which breaks the rule that an array over 4,096 bits sits behind a RAM wrapper, taken as the sum of a unit's arrays. hfh_recov now keeps its context credit, deadline and retries behind hfh_ram_1r1w, and the fields left in flops take 3,136 bits.
-- `make pnr` lays out each unit at the pnr size on its own (see Build and test), because the block at the pnr size has 1,794,217 cells before placement. At that size eight of the ten units are still above the 40,000 cells of one layout run (before placement: hfh_frame 56,029, hfh_gap 84,302, hfh_fanout 89,514, hfh_recov 113,446, hfh_ring 151,919, hfh_seq 218,316 and hfh_buf 410,787; hfh_regs not counted), and detailed routing passed 23 GB for hfh_gap's 84,302 cells on this machine of 24 GB, so only the smallest units can be routed here, one at a time. A layout size below the pnr size for those units, or a split into their submodules with port budgets, is not built. The x-start check of `make gate` passes on the whole pnr-size netlist of an earlier tree, run in Icarus on its cut to the fan-in of the checked outputs (1,259,890 of 1,795,070 cells, compiled in 299 s at 9.0 GB), and was not run again on this tree. top_smoke has not run on the netlist, because the Verilator build of the whole netlist passed 8.5 GB in its front end and was stopped, and it is listed as gate-smoke. top_smoke passes from rtl/ at both sizes (make gate-smoke-rtl).
+- `make pnr` lays out each unit at the pnr size on its own (see Build and test), because the block at the pnr size has 1,794,217 cells before placement. At that size eight of the ten units are still above the 40,000 cells of one layout run (before placement: hfh_frame 56,029, hfh_gap 84,302, hfh_fanout 89,514, hfh_recov 113,446, hfh_ring 151,919, hfh_regs 96,182, hfh_seq 218,316 and hfh_buf 410,787), and detailed routing passed 23 GB for hfh_gap's 84,302 cells on this machine of 24 GB, so only the smallest units can be routed here, one at a time. A layout size below the pnr size for those units, or a split into their submodules with port budgets, is not built. The x-start check of `make gate` passes on the whole pnr-size netlist of an earlier tree, run in Icarus on its cut to the fan-in of the checked outputs (1,259,890 of 1,795,070 cells, compiled in 299 s at 9.0 GB), and was not run again on this tree. top_smoke has not run on the netlist, because the Verilator build of the whole netlist passed 8.5 GB in its front end and was stopped, and it is listed as gate-smoke. top_smoke passes from rtl/ at both sizes (make gate-smoke-rtl).
 - make formal proves the hfh_buf cell pool (depth 7), hfh_ring's publish rule (depth 12, which reaches only the first publish after reset, so a ring wrap is out of reach) and hfh_fanout's positions, GAP ranges and whole packets (depth 9), each bounded. hfh_seq has no proof, because a formal top needs its whole neighbourhood and hfh_pkg fixes the sequence width at 64 bits; its delivery order checker runs in seq_order, bound into hfh_seq. The link-write queue proof of hfh_buf fails with a trace: two link writes into one bank in each of eight cycles running overflow the queue of eight, which drains one a cycle, and no rule of the specification bounds how often hfh_gap links into one bank.
 
 Failing tests, listed in dv/known_failing.txt:
@@ -174,6 +174,6 @@ Every figure below is from seed 1 unless it says otherwise.
 | line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.4% of lines and 97.1% of branches of rtl/ over every passing test, unit and top; 30 of 144 cover bins never hit, each named with its reason in dv/cover/unhit_bins.txt | coverage |
 | timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree's predecessor; hfh_ring +208 ps at the pnr size with four staging blocks per ring, not timed with eight; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
 | whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues). At the pnr size the block synthesized in 82 minutes at 4.1 GB with 1,794,217 cells, and its timing before placement fails by up to 150 ns on unbuffered reset and input nets | synth, synth-unit |
-| reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed for make pnr as a whole: hfh_sched met it on this tree, 19,293 cells, 2,221 um2, every net routed, 0 DRC violations, setup +131 ps and hold +27 ps at WC, setup +891 ps and hold +23 ps at BC; hfh_rx_parse met it on this tree, 20,124 cells and 4 macros, 3,674 um2, every net routed, 0 DRC violations, setup +1,023 ps and hold +54 ps at WC, setup +1,206 ps and hold +13 ps at BC; hfh_gap passed global routing at setup -4 ps and hold -3 ps and could not be detail-routed in 24 GB; hfh_frame misses setup on busy_o by 137 ps after global routing, and its detailed routing left 18,789 violations after one iteration when stopped; hfh_ring met setup and hold after clock tree synthesis and was stopped in global routing; hfh_fanout failed in clock tree synthesis on hold at RAM macro inputs; hfh_recov, hfh_seq and hfh_buf were stopped (memory), hfh_regs not run; seven units are above the 40,000 cells of one layout run at the pnr size (see Known issues) | pnr-unit |
+| reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed for make pnr as a whole: hfh_sched met it on this tree, 19,293 cells, 2,221 um2, every net routed, 0 DRC violations, setup +131 ps and hold +27 ps at WC, setup +891 ps and hold +23 ps at BC; hfh_rx_parse met it on this tree, 20,124 cells and 4 macros, 3,674 um2, every net routed, 0 DRC violations, setup +1,023 ps and hold +54 ps at WC, setup +1,206 ps and hold +13 ps at BC; hfh_gap passed global routing at setup -4 ps and hold -3 ps and could not be detail-routed in 24 GB; hfh_frame misses setup on busy_o by 137 ps after global routing, and its detailed routing left 18,789 violations after one iteration when stopped; hfh_ring met setup and hold after clock tree synthesis and was stopped in global routing; hfh_fanout failed in clock tree synthesis on hold at RAM macro inputs; hfh_recov, hfh_seq and hfh_buf were stopped (memory), hfh_regs not run; eight units are above the 40,000 cells of one layout run at the pnr size (see Known issues) | pnr-unit |
 | gate level, pnr-size netlist of the whole block | passes top_smoke, and leaves reset from x with every control output known | missed: the x-start check passes on the netlist cut to the fan-in of every valid, ready and irq output and the AXI4-Lite responses (1,259,890 of 1,795,070 cells kept by Yosys opt_clean), every checked bit 0 or 1 in the last cycle of reset and in the 64 cycles from the fourth after the release; top_smoke did not run on the netlist (Verilator stopped at 8.5 GB) | gate |
 | CI run time | half an hour on eight cores | missed: 62 minutes (3,724 s) from lint to mutants on a fresh clone of this tree with an empty HOME on this machine's 8 cores, of which make test with coverage took 3,483 s (the shared top-level build 3,010 s of it), make formal 30 s and make coverage 2 s; unit layouts ran beside it at low priority on up to ten threads | .ci/run |
