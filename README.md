@@ -129,7 +129,7 @@ Targets not met and open design points:
 - Isolation: top_isolation grows the p99.9 latency of the unaffected channel and ring pairs from 374 to 386 cycles (12 against 8) with one channel holding a 20,000-message gap and one ring stopped, and its baseline is above 48 cycles. No other pair drops anything. The growth is in the same write slot wait (p99.9 356 without the faults, 365 with them), and every other stage is unchanged.
 - delivery_perf: the delivery path at 16 rings reaches p99.9 23 and max 26 cycles against the 19 of its budget rows. With WRITE_LIMIT at 64 bursts the block writes 50.98 bytes per cycle (130.5 Gb/s) against the 51.04 (130.7 Gb/s) that 64 bursts sustain with one cycle of turnaround (architecture specification, Budgets).
 - Timing before placement at 320 MHz (make synth-unit): hfh_regs meets it at +650 ps at full size. hfh_gap missed by 972 ps on this tree before its drain hold was registered (from subscription_i to the drain pick, 62 levels), and hfh_fanout by 638 ps before its lane chose the contiguity channel from the sweep register (from a lane's decide_sop_q to the queue's counts), and neither was timed after the change. Two input-to-output paths of hfh_gap cannot meet the even port split of syn/constraints.sdc, which leaves about 5 ps to logic between an input and an output: gap_cmd_i to gap_cmd_ready_o (-288 ps, 5 levels) and cell_link_i to cell_read_cell_o (-144 ps, 4 levels). hfh_seq (-2,328 ps in its classify stage when last timed, with a plan in doc/architecture.rst to split it into two stages with forwarding for back-to-back events of one channel, not built) and hfh_buf at the pnr size (-1,638 ps on the same-cycle quota answer and -936 ps inside) were not timed again, and neither were hfh_recov (+345 ps before its credit and RAM changes), hfh_sched (+1 ps), hfh_rx_parse and hfh_frame. hfh_ring met it at the pnr size (+208 ps) with four staging blocks per ring and has not been timed with eight, and hfh_sched meets it after layout (below). The registered quota exchange between hfh_seq and hfh_buf is not built.
-- Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50, on this tree's constraints, which time a unit's rst_ni from the synchronizer's release, split the paths between hfh_seq, hfh_gap and hfh_buf by the architecture's timing budget and count port delays from the clock's arrival at a flop of the unit; doc/implementation.rst, Constraints): hfh_sched and hfh_rx_parse meet every layout rule. The first run of hfh_rx_parse on this tree was stopped in detailed routing to free memory, and the second, alone on the machine, met them. hfh_gap passed global routing with WC and BC setup -4 ps and hold -3 ps at worst (the flow's global-route estimate), and its detailed routing was stopped by the kernel at 20.1 GB beside other layouts and again, alone on the machine with two threads, at 23.5 GB in the first fifth of its first iteration. hfh_frame was stopped by the kernel in detailed routing (13.1 GB) beside other layouts, and resumed alone it left 18,789 violations after the first of the router's iterations at 21 GB in 52 minutes and was stopped for time. After global routing its one failing endpoint is busy_o (setup -137 ps), a path from in_i straight to an output, for which the even split of the period leaves 5 ps; its receiver in hfh_regs_channel takes it into flops within two gates, so a ready time for it in the timing budget, as for the paths between hfh_seq, hfh_gap and hfh_buf, or a registered busy_o would close it, and neither is built. hfh_ring met setup (+1.6 ps) and hold after clock tree synthesis and was stopped in global routing, whose detailed routing would not fit beside hfh_gap's. hfh_fanout failed in clock tree synthesis: its hold repair found 4,806 endpoints, worst -563 ps at the data inputs of RAM macros, inserted 12,581 hold buffers and then could not legalize them around the macros (DPL-0036). hfh_recov showed the same in its hold repair (6,860 endpoints, worst -855 ps at RAM macro write enables) and was stopped there to free memory for the CI run, and hfh_ring repaired hold at RAM macro data inputs in its global routing. Why the RAM macro inputs fail hold by hundreds of picoseconds after the tree is built has not been traced: a repaired path of hfh_fanout read afterwards shows the macro's clock 48 ps ahead of the launching flop's. hfh_seq and hfh_buf were stopped in global placement to free memory, and hfh_regs was not started. make pnr as a whole is therefore missed.
+- Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50, on this tree's constraints, which time a unit's rst_ni from the synchronizer's release, split the paths between hfh_seq, hfh_gap and hfh_buf by the architecture's timing budget and count port delays from the clock's arrival at a flop of the unit; doc/implementation.rst, Constraints): hfh_sched and hfh_rx_parse meet every layout rule. The first run of hfh_rx_parse on this tree was stopped in detailed routing to free memory, and the second, alone on the machine, met them. hfh_gap passed global routing with WC and BC setup -4 ps and hold -3 ps at worst (the flow's global-route estimate), and its detailed routing was stopped by the kernel at 20.1 GB beside other layouts and again, alone on the machine with two threads, at 23.5 GB in the first fifth of its first iteration. hfh_frame was stopped by the kernel in detailed routing (13.1 GB) beside other layouts, and resumed alone it left 18,789 violations after the first of the router's iterations at 21 GB in 52 minutes and was stopped for time. After global routing its one failing endpoint is busy_o (setup -137 ps), a path from in_i straight to an output, for which the even split of the period leaves 5 ps; its receiver in hfh_regs_channel takes it into flops within two gates, so a ready time for it in the timing budget, as for the paths between hfh_seq, hfh_gap and hfh_buf, or a registered busy_o would close it, and neither is built. hfh_ring met setup (+1.6 ps) and hold after clock tree synthesis and was stopped in global routing, whose detailed routing would not fit beside hfh_gap's. hfh_fanout failed in clock tree synthesis: its hold repair found 4,806 endpoints, worst -563 ps at the data inputs of RAM macros, inserted 12,581 hold buffers and then could not legalize them around the macros (DPL-0036). hfh_recov showed the same in its hold repair (6,860 endpoints, worst -855 ps at RAM macro write enables) and was stopped there to free memory for the CI run, and hfh_ring repaired hold at RAM macro data inputs in its global routing. Why the RAM macro inputs fail hold by hundreds of picoseconds after the tree is built has not been traced: a repaired path of hfh_fanout read afterwards shows the macro's clock 48 ps ahead of the launching flop's. hfh_seq and hfh_buf were stopped in global placement to free memory. hfh_regs, started last, met setup (+614 ps) and hold after clock tree synthesis and was in global routing when this tree was closed. make pnr as a whole is therefore missed.
 - Whole-block synthesis: `make synth` at full size has not finished in four attempts. The furthest, on this tree's predecessor, reached the optimization loop of the fine synthesis (synth -run fine:, after the large modules were kept as their own netlist modules) in 156 minutes at 6.7 GB, and was stopped to free the machine for the CI run. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes. At the pnr size the whole block synthesized in 82 minutes at 4.1 GB (make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f): 1,794,217 cells, 853 of them RAM macros, 426,062 um2. Its timing before placement fails by up to 150 ns, on paths from the reset synchronizer and from m_axi_i, whose nets drive tens of thousands of pins without the buffering that placement adds, so that figure says nothing of the logic depth. 96,737 endpoints fail.
 - Area: hfh_regs takes 188,775 cells before placement at full size (make synth-unit), down from 213,300: hfh_regs_channel 88,570, hfh_regs_stats 41,664, hfh_regs_global 29,936, hfh_regs_port 9,337 and 17,369 in the 17 RAM wrappers. About 60,000 of them hold the committed channel settings in flops at 4 cells a bit. doc/architecture.rst (hfh_regs) gives the plan field by field: the urgent kinds (32,768 cells) would move to a RAM copy in each hfh_fanout lane, and the arbitration mode, gap window and line timeout (8,704 cells) would travel with the commit to hfh_seq, which changes the ports of those units and is not built. The counter banks keep their view copies, because every statistics source can count in every cycle, so a read scheduled into idle cycles would have no bound.
 - Packet sequencing, packets held in part inside a gap (found by reasoning, not tested, each a difference between hfh_seq and the sequencing model): a copy of a packet inside a gap is held in hfh_seq as a provisional run until it closes, so when E reaches the packet while one line's copy is still arriving, the other line's or line R's copy of the same packet is delivered at E and the arriving copy's messages become duplicates, where the interface specification holds the arriving messages as they come and delivers them first. A line R message of another channel ends a recovery run that opened inside a gap without keeping its messages, uncounted, where the model keeps them. A packet inside a gap holds at most 512 messages in hfh_seq, which refuses the rest, and the model has no such limit.
@@ -174,6 +174,6 @@ Every figure below is from seed 1 unless it says otherwise.
 | line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.4% of lines and 97.1% of branches of rtl/ over every passing test, unit and top; 30 of 144 cover bins never hit, each named with its reason in dv/cover/unhit_bins.txt | coverage |
 | timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree's predecessor; hfh_ring +208 ps at the pnr size with four staging blocks per ring, not timed with eight; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
 | whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues). At the pnr size the block synthesized in 82 minutes at 4.1 GB with 1,794,217 cells, and its timing before placement fails by up to 150 ns on unbuffered reset and input nets | synth, synth-unit |
-| reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed for make pnr as a whole: hfh_sched met it on this tree, 19,293 cells, 2,221 um2, every net routed, 0 DRC violations, setup +131 ps and hold +27 ps at WC, setup +891 ps and hold +23 ps at BC; hfh_rx_parse met it on this tree, 20,124 cells and 4 macros, 3,674 um2, every net routed, 0 DRC violations, setup +1,023 ps and hold +54 ps at WC, setup +1,206 ps and hold +13 ps at BC; hfh_gap passed global routing at setup -4 ps and hold -3 ps and could not be detail-routed in 24 GB; hfh_frame misses setup on busy_o by 137 ps after global routing, and its detailed routing left 18,789 violations after one iteration when stopped; hfh_ring met setup and hold after clock tree synthesis and was stopped in global routing; hfh_fanout failed in clock tree synthesis on hold at RAM macro inputs; hfh_recov, hfh_seq and hfh_buf were stopped (memory), hfh_regs not run; eight units are above the 40,000 cells of one layout run at the pnr size (see Known issues) | pnr-unit |
+| reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed for make pnr as a whole: hfh_sched met it on this tree, 19,293 cells, 2,221 um2, every net routed, 0 DRC violations, setup +131 ps and hold +27 ps at WC, setup +891 ps and hold +23 ps at BC; hfh_rx_parse met it on this tree, 20,124 cells and 4 macros, 3,674 um2, every net routed, 0 DRC violations, setup +1,023 ps and hold +54 ps at WC, setup +1,206 ps and hold +13 ps at BC; hfh_gap passed global routing at setup -4 ps and hold -3 ps and could not be detail-routed in 24 GB; hfh_frame misses setup on busy_o by 137 ps after global routing, and its detailed routing left 18,789 violations after one iteration when stopped; hfh_ring met setup and hold after clock tree synthesis and was stopped in global routing; hfh_fanout failed in clock tree synthesis on hold at RAM macro inputs; hfh_regs met setup (+614 ps) and hold after clock tree synthesis and was not finished; hfh_recov, hfh_seq and hfh_buf were stopped (memory); eight units are above the 40,000 cells of one layout run at the pnr size (see Known issues) | pnr-unit |
 | gate level, pnr-size netlist of the whole block | passes top_smoke, and leaves reset from x with every control output known | missed: the x-start check passes on the netlist cut to the fan-in of every valid, ready and irq output and the AXI4-Lite responses (1,259,890 of 1,795,070 cells kept by Yosys opt_clean), every checked bit 0 or 1 in the last cycle of reset and in the 64 cycles from the fourth after the release; top_smoke did not run on the netlist (Verilator stopped at 8.5 GB) | gate |
 | CI run time | half an hour on eight cores | missed: 62 minutes (3,724 s) from lint to mutants on a fresh clone of this tree with an empty HOME on this machine's 8 cores, of which make test with coverage took 3,483 s (the shared top-level build 3,010 s of it), make formal 30 s and make coverage 2 s; unit layouts ran beside it at low priority on up to ten threads | .ci/run |
