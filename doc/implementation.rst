@@ -249,8 +249,8 @@ s_tready_o (setup -59 ps at WC).
 
 The other units have no layout row. Before placement at the pnr size they hold hfh_frame 56,029
 cells, hfh_gap 84,302, hfh_fanout 89,514, hfh_regs 96,182, hfh_recov 113,446, hfh_ring 151,919,
-hfh_seq 218,316 and hfh_buf 410,787, above the 40,000 cells of one layout run, and the detailed routing of hfh_gap passed 23 GB.
-The README lists how far each run got.
+hfh_seq 218,316 and hfh_buf 410,787, above the 40,000 cells of one layout run, and the detailed
+routing of hfh_gap passed 23 GB. The README lists how far each run got.
 The whole block at full size has not finished synthesis (furthest stage the fine
 synthesis, 156 minutes at 6.7 GB). The timing of the other units before placement is given in the
 README with the tree each figure was taken on.

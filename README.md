@@ -112,7 +112,7 @@ This tree is not marked as release 1.0. make model has not been run on the seque
 Features not complete:
 
 - Committed channel settings and subscriptions are held in flops in hfh_regs (about 15 kbit at full size) and distributed as arrays, which breaks the rule that an array over 4,096 bits sits behind a RAM wrapper, taken as the sum of a unit's arrays. hfh_recov now keeps its context credit, deadline and retries behind hfh_ram_1r1w, and the fields left in flops take 3,136 bits.
-- `make pnr` lays out each unit at the pnr size on its own (see Build and test), because the block at the pnr size has 1,794,217 cells before placement. At that size eight of the ten units are still above the 40,000 cells of one layout run (before placement: hfh_frame 56,029, hfh_gap 84,302, hfh_fanout 89,514, hfh_recov 113,446, hfh_ring 151,919, hfh_regs 96,182, hfh_seq 218,316 and hfh_buf 410,787), and detailed routing passed 23 GB for hfh_gap's 84,302 cells on this machine of 24 GB, so only the smallest units can be routed here, one at a time. A layout size below the pnr size for those units, or a split into their submodules with port budgets, is not built. The x-start check of `make gate` passes on the whole pnr-size netlist of an earlier tree, run in Icarus on its cut to the fan-in of the checked outputs (1,259,890 of 1,795,070 cells, compiled in 299 s at 9.0 GB), and was not run again on this tree. top_smoke has not run on the netlist, because the Verilator build of the whole netlist passed 8.5 GB in its front end and was stopped, and it is listed as gate-smoke. top_smoke passes from rtl/ at both sizes (make gate-smoke-rtl).
+- `make pnr` lays out each unit at the pnr size on its own (see Build and test), because the block at the pnr size has 1,794,217 cells before placement. At that size eight of the ten units are still above the 40,000 cells of one layout run (before placement: hfh_frame 56,029, hfh_gap 84,302, hfh_fanout 89,514, hfh_regs 96,182, hfh_recov 113,446, hfh_ring 151,919, hfh_seq 218,316 and hfh_buf 410,787), and detailed routing passed 23 GB for hfh_gap's 84,302 cells on this machine of 24 GB, so only the smallest units can be routed here, one at a time. A layout size below the pnr size for those units, or a split into their submodules with port budgets, is not built. The x-start check of `make gate` passes on the whole pnr-size netlist of an earlier tree, run in Icarus on its cut to the fan-in of the checked outputs (1,259,890 of 1,795,070 cells, compiled in 299 s at 9.0 GB), and was not run again on this tree. top_smoke has not run on the netlist, because the Verilator build of the whole netlist passed 8.5 GB in its front end and was stopped, and it is listed as gate-smoke. top_smoke passes from rtl/ at both sizes (make gate-smoke-rtl).
 - make formal proves the hfh_buf cell pool (depth 7), hfh_ring's publish rule (depth 12, which reaches only the first publish after reset, so a ring wrap is out of reach) and hfh_fanout's positions, GAP ranges and whole packets (depth 9), each bounded. hfh_seq has no proof, because a formal top needs its whole neighbourhood and hfh_pkg fixes the sequence width at 64 bits; its delivery order checker runs in seq_order, bound into hfh_seq. The link-write queue proof of hfh_buf fails with a trace: two link writes into one bank in each of eight cycles running overflow the queue of eight, which drains one a cycle, and no rule of the specification bounds how often hfh_gap links into one bank.
 
 Failing tests, listed in dv/known_failing.txt:
@@ -128,8 +128,8 @@ Targets not met and open design points:
 - Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings). The stage monitor of the test traces every record and puts the tail in hfh_ring's wait for a write slot: the stage from the hfh_sched choice to the AW handshake has p99.9 372 cycles at 16 rings and 317 at 4, while up to 250 of the 256 bursts are outstanding with a mean of 213 at the AW handshake. At 16 rings hfh_seq (p99.9 141) and hfh_sched (p99.9 116) also wait, which follows from the backlog behind the slots. hfh_rx_parse takes 5 to 7 cycles, hfh_frame 4, lane arbitration at most 2 and hfh_fanout 2. In scratch runs of delivery_perf alone, a limit of 512 bursts together with a 64-entry W queue brings the 16-ring delivery path to p99.9 19, while either change alone makes it worse. That needs the tracker and the W queue behind RAM wrappers and a wider WRITE_LIMIT.BURSTS field, which are not built. Traced in delivery_perf at 16 rings, slots are not what records wait for there: about 210 bursts are outstanding on average, the AW channel carries about 0.65 bursts and the W channel 0.87 beats per cycle, and of the cycles that ready rings wait, about 10,200 go to another ring taking the one AW of the cycle, 1,100 to writebacks, 970 to a full W queue and 300 to pacing. A ring's records arrive about 28 cycles apart, so they are seldom packed into one burst. Holding a ring's short burst while an earlier burst of the ring waits for the W channel brought the 16-ring path to p99.9 28 and max 31, with a 32-entry W queue as well to p99.9 28 and max 38, and made delivery_space_credit drop items from its nearly full 4 KiB ring, so it was taken back. After these two attempts the latency target is listed as missed.
 - Isolation: top_isolation grows the p99.9 latency of the unaffected channel and ring pairs from 374 to 386 cycles (12 against 8) with one channel holding a 20,000-message gap and one ring stopped, and its baseline is above 48 cycles. No other pair drops anything. The growth is in the same write slot wait (p99.9 356 without the faults, 365 with them), and every other stage is unchanged.
 - delivery_perf: the delivery path at 16 rings reaches p99.9 23 and max 26 cycles against the 19 of its budget rows. With WRITE_LIMIT at 64 bursts the block writes 50.98 bytes per cycle (130.5 Gb/s) against the 51.04 (130.7 Gb/s) that 64 bursts sustain with one cycle of turnaround (architecture specification, Budgets).
-- Timing before placement at 320 MHz (make synth-unit): hfh_regs meets it at +650 ps at full size. hfh_gap missed by 972 ps on this tree before its drain hold was registered (from subscription_i to the drain pick, 62 levels), and hfh_fanout by 638 ps before its lane chose the contiguity channel from the sweep register (from a lane's decide_sop_q to the queue's counts), and neither was timed after the change. Two input-to-output paths of hfh_gap cannot meet the even port split of syn/constraints.sdc, which leaves about 5 ps to logic between an input and an output: gap_cmd_i to gap_cmd_ready_o (-288 ps, 5 levels) and cell_link_i to cell_read_cell_o (-144 ps, 4 levels). hfh_seq (-2,328 ps in its classify stage when last timed, with a plan in doc/architecture.rst to split it into two stages with forwarding for back-to-back events of one channel, not built) and hfh_buf at the pnr size (-1,638 ps on the same-cycle quota answer and -936 ps inside) were not timed again, and neither were hfh_recov (+345 ps before its credit and RAM changes), hfh_sched (+1 ps), hfh_rx_parse and hfh_frame. hfh_ring met it at the pnr size (+208 ps) with four staging blocks per ring and has not been timed with eight, and hfh_sched meets it after layout (below). The registered quota exchange between hfh_seq and hfh_buf is not built.
-- Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50, on this tree's constraints, which time a unit's rst_ni from the synchronizer's release, split the paths between hfh_seq, hfh_gap and hfh_buf by the architecture's timing budget and count port delays from the clock's arrival at a flop of the unit; doc/implementation.rst, Constraints): hfh_sched and hfh_rx_parse meet every layout rule. The first run of hfh_rx_parse on this tree was stopped in detailed routing to free memory, and the second, alone on the machine, met them. hfh_gap passed global routing with WC and BC setup -4 ps and hold -3 ps at worst (the flow's global-route estimate), and its detailed routing was stopped by the kernel at 20.1 GB beside other layouts and again, alone on the machine with two threads, at 23.5 GB in the first fifth of its first iteration. hfh_frame was stopped by the kernel in detailed routing (13.1 GB) beside other layouts, and resumed alone it left 18,789 violations after the first of the router's iterations at 21 GB in 52 minutes and was stopped for time. After global routing its one failing endpoint is busy_o (setup -137 ps), a path from in_i straight to an output, for which the even split of the period leaves 5 ps; its receiver in hfh_regs_channel takes it into flops within two gates, so a ready time for it in the timing budget, as for the paths between hfh_seq, hfh_gap and hfh_buf, or a registered busy_o would close it, and neither is built. hfh_ring met setup (+1.6 ps) and hold after clock tree synthesis and was stopped in global routing, whose detailed routing would not fit beside hfh_gap's. hfh_fanout failed in clock tree synthesis: its hold repair found 4,806 endpoints, worst -563 ps at the data inputs of RAM macros, inserted 12,581 hold buffers and then could not legalize them around the macros (DPL-0036). hfh_recov showed the same in its hold repair (6,860 endpoints, worst -855 ps at RAM macro write enables) and was stopped there to free memory for the CI run, and hfh_ring repaired hold at RAM macro data inputs in its global routing. Why the RAM macro inputs fail hold by hundreds of picoseconds after the tree is built has not been traced: a repaired path of hfh_fanout read afterwards shows the macro's clock 48 ps ahead of the launching flop's. hfh_seq and hfh_buf were stopped in global placement to free memory. hfh_regs, started last, met setup (+614 ps) and hold after clock tree synthesis and was in global routing when this tree was closed. make pnr as a whole is therefore missed.
+- Timing before placement at 320 MHz (make synth-unit): hfh_regs meets it at +650 ps at full size. hfh_gap missed by 972 ps on this tree before its drain hold was registered (from subscription_i to the drain pick, 62 levels), and hfh_fanout by 638 ps before its lane chose the contiguity channel from the sweep register (from a lane's decide_sop_q to the queue's counts), and neither was timed after the change. Two input-to-output paths of hfh_gap missed the even port split of syn/constraints.sdc, which leaves about 5 ps to logic between an input and an output: gap_cmd_i to gap_cmd_ready_o (-288 ps, 5 levels) and cell_link_i to cell_read_cell_o (-144 ps, 4 levels). Those ports now take the ready times of the timing budget (400 ps and 300 ps between input and output), and the paths have not been timed before placement since. hfh_seq (-2,328 ps in its classify stage when last timed, with a plan in doc/architecture.rst to split it into two stages with forwarding for back-to-back events of one channel, not built) and hfh_buf at the pnr size (-1,638 ps on the same-cycle quota answer and -936 ps inside) were not timed again, and neither were hfh_recov (+345 ps before its credit and RAM changes), hfh_sched (+1 ps), hfh_rx_parse and hfh_frame. hfh_ring met it at the pnr size (+208 ps) with four staging blocks per ring and has not been timed with eight, and hfh_sched meets it after layout (below). The registered quota exchange between hfh_seq and hfh_buf is not built.
+- Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50, on this tree's constraints, which time a unit's rst_ni from the synchronizer's release, split the paths between hfh_seq, hfh_gap and hfh_buf by the architecture's timing budget and count port delays from the clock's arrival at a flop of the unit; doc/implementation.rst, Constraints): hfh_sched and hfh_rx_parse meet every layout rule. The first run of hfh_rx_parse on this tree was stopped in detailed routing to free memory, and the second, alone on the machine, met them. hfh_gap passed global routing with setup -4 ps and hold -3 ps at worst (the flow's global-route estimate), and its detailed routing was stopped by the kernel at 20.1 GB beside other layouts and again, alone on the machine with two threads, at 23.5 GB in the first fifth of its first iteration. hfh_frame was stopped by the kernel in detailed routing (13.1 GB) beside other layouts, and resumed alone it left 18,789 violations after the first of the router's iterations at 21 GB in 52 minutes and was stopped for time. After global routing its one failing endpoint is busy_o (setup -137 ps), a path from in_i straight to an output, for which the even split of the period leaves 5 ps; its receiver in hfh_regs_channel takes it into flops within two gates, so a ready time for it in the timing budget, as for the paths between hfh_seq, hfh_gap and hfh_buf, or a registered busy_o would close it, and neither is built. hfh_ring met setup (+1.6 ps) and hold after clock tree synthesis and was stopped in global routing, whose detailed routing would not fit beside hfh_gap's. hfh_fanout failed in clock tree synthesis: its hold repair found 4,806 endpoints, worst -563 ps at the data inputs of RAM macros, inserted 12,581 hold buffers and then could not legalize them around the macros (DPL-0036). hfh_recov showed the same in its hold repair (6,860 endpoints, worst -855 ps at RAM macro write enables) and was stopped there to free memory for the CI run, and hfh_ring repaired hold at RAM macro data inputs in its global routing. Why the RAM macro inputs fail hold by hundreds of picoseconds after the tree is built has not been traced: a repaired path of hfh_fanout read afterwards shows the macro's clock 48 ps ahead of the launching flop's. hfh_seq and hfh_buf were stopped in global placement to free memory. hfh_regs, started last, met setup (+614 ps) and hold after clock tree synthesis and was in global routing when this tree was closed. make pnr as a whole is therefore missed.
 - Whole-block synthesis: `make synth` at full size has not finished in four attempts. The furthest, on this tree's predecessor, reached the optimization loop of the fine synthesis (synth -run fine:, after the large modules were kept as their own netlist modules) in 156 minutes at 6.7 GB, and was stopped to free the machine for the CI run. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes. At the pnr size the whole block synthesized in 82 minutes at 4.1 GB (make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f): 1,794,217 cells, 853 of them RAM macros, 426,062 um2. Its timing before placement fails by up to 150 ns, on paths from the reset synchronizer and from m_axi_i, whose nets drive tens of thousands of pins without the buffering that placement adds, so that figure says nothing of the logic depth. 96,737 endpoints fail.
 - Area: hfh_regs takes 188,775 cells before placement at full size (make synth-unit), down from 213,300: hfh_regs_channel 88,570, hfh_regs_stats 41,664, hfh_regs_global 29,936, hfh_regs_port 9,337 and 17,369 in the 17 RAM wrappers. About 60,000 of them hold the committed channel settings in flops at 4 cells a bit. doc/architecture.rst (hfh_regs) gives the plan field by field: the urgent kinds (32,768 cells) would move to a RAM copy in each hfh_fanout lane, and the arbitration mode, gap window and line timeout (8,704 cells) would travel with the commit to hfh_seq, which changes the ports of those units and is not built. The counter banks keep their view copies, because every statistics source can count in every cycle, so a read scheduled into idle cycles would have no bound.
 - Packet sequencing, packets held in part inside a gap (found by reasoning, not tested, each a difference between hfh_seq and the sequencing model): a copy of a packet inside a gap is held in hfh_seq as a provisional run until it closes, so when E reaches the packet while one line's copy is still arriving, the other line's or line R's copy of the same packet is delivered at E and the arriving copy's messages become duplicates, where the interface specification holds the arriving messages as they come and delivers them first. A line R message of another channel ends a recovery run that opened inside a gap without keeping its messages, uncounted, where the model keeps them. A packet inside a gap holds at most 512 messages in hfh_seq, which refuses the rest, and the model has no such limit.
