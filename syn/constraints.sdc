@@ -45,26 +45,53 @@ set_output_delay -clock core_clock -min [expr {-$io_min_delay}] {*}$reference [a
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
-# one-cycle paths between hfh_seq, hfh_gap and hfh_buf
-# These units share the period of the paths between them by the timing budget of the architecture
-# specification (hfh_buf, Timing budget) instead of the even split. A signal must be stable at its
-# ready time, which is the receiver's input delay, and the driver gets the period less it as its
-# output delay.
+# ports on paths that cross a unit within the cycle
+# A path from an input straight to an output, and the same-cycle answers of hfh_buf, cross two or
+# three units in one period, so the even split does not fit them. Their ports take the ready times
+# of the timing budget in the architecture specification (Top level, Timing budget) instead. A
+# signal must be stable at its ready time, which is the receiver's input delay, and the driver
+# gets the period less it as its output delay. Both instances of hfh_frame share its entries, so
+# hfh_rx_parse and hfh_recov drive and receive the frame ports at the same times.
 set ready_times {
+  hfh_rx_parse {
+    out_valid_o 1200 out_o 1200
+  }
+  hfh_frame {
+    in_valid_i 1200 in_i 1200
+    desc_valid_o 300 desc_o 300 desc_ready_i 2000
+    beat_valid_o 300 beat_o 300
+  }
+  hfh_recov {
+    frame_valid_o 1200 frame_o 1200
+    frame_desc_valid_i 300 frame_desc_i 300 frame_desc_ready_o 2000
+    frame_beat_valid_i 300 frame_beat_i 300
+    lane_desc_valid_o 300 lane_desc_o 300 lane_desc_ready_i 2000
+    lane_beat_valid_o 300 lane_beat_o 300
+    seq_cmd_valid_o 300 seq_cmd_ready_i 2000
+  }
   hfh_seq {
-    quota_o 400 quota_valid_o 2000 quota_grant_i 2325
+    port_desc_valid_i 300 port_desc_i 300 port_desc_ready_o 2000
+    port_beat_valid_i 300 port_beat_i 300
+    recovery_desc_valid_i 300 recovery_desc_i 300 recovery_desc_ready_o 2000
+    recovery_beat_valid_i 300 recovery_beat_i 300
+    recov_cmd_valid_i 300 recov_cmd_ready_o 2000
+    gap_event_valid_i 300 gap_event_ready_o 2000
+    drain_valid_i 300 drain_flit_i 300
+    quota_o 400 quota_valid_o 1650 quota_grant_i 2325
     hold_valid_o 600 gap_cmd_valid_o 600 gap_cmd_o 600 gap_cmd_ready_i 1000
   }
   hfh_gap {
+    gap_event_valid_o 300 gap_event_ready_i 2000
+    drain_valid_o 300 drain_flit_o 300
     hold_valid_i 600 gap_cmd_valid_i 600 gap_cmd_i 600 gap_cmd_ready_o 1000
     cell_write_valid_o 300 cell_write_o 1000 link_write_valid_o 1000 link_write_o 1000
-    cell_write_cell_i 800 cell_link_i 800
+    cell_write_cell_i 1900 cell_link_i 800
     cell_read_valid_o 1100 cell_read_cell_o 1100 cell_read_ready_i 1500
   }
   hfh_buf {
-    quota_i 400 quota_valid_i 2000 quota_grant_o 2325
+    quota_i 400 quota_valid_i 1650 quota_grant_o 2325
     cell_write_valid_i 300 cell_write_i 1000 link_write_valid_i 1000 link_write_i 1000
-    cell_write_cell_o 800 cell_link_o 800
+    cell_write_cell_o 1900 cell_link_o 800
     cell_read_valid_i 1100 cell_read_cell_i 1100 cell_read_ready_o 1500
   }
 }
