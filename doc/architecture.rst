@@ -101,6 +101,86 @@ request ring input of hfh_delivery. It sees space_ok_o of ring 16 and the enable
 ring's entry of the ring settings. recovery_tready_o is the ready of hfh_recov, which is low in
 reset, and frame 4's busy and drop outputs go to hfh_regs with those of the ports.
 
+Timing budget
+~~~~~~~~~~~~~
+
+Every unit is timed and laid out on its own, so a path between two units is cut at the port. A port
+on a path that is launched by a flop of one unit and taken by a flop of the next gives each side
+half of the 3,125 ps period. The paths below cross two or three units within one cycle instead,
+because they pass from an input straight to an output of a unit or because hfh_buf answers in the
+cycle of the request. Their ports take a ready time, counted from the clock edge. The driving unit
+must have the signal stable by then, and the receiving unit takes it as its input delay, so the
+path from the launching flop to the capturing flop fits the period when each unit meets its share.
+Both instances of a unit have the same ready times. hfh_rx_parse and hfh_recov therefore drive the
+input of every hfh_frame at one time, and hfh_recov drives and takes the other ports of frame 4 at
+the times that hfh_seq has for frames 0 to 3.
+
+============  ====================================  ============================================  ==========  ==============================================
+Driver        Driver ports                          Receiver ports                                Ready (ps)  Use after it
+============  ====================================  ============================================  ==========  ==============================================
+hfh_rx_parse  out_o, out_valid_o                    hfh_frame in_i, in_valid_i                    1,200       the input buffer and busy_o of hfh_frame
+hfh_recov     frame_o, frame_valid_o                in_i, in_valid_i of frame 4                   1,200       the same in frame 4
+hfh_frame     desc_valid_o, desc_o, beat_valid_o,   hfh_seq port_desc_valid_i, port_desc_i,       300         the lane arbiter and the readies of hfh_seq
+              beat_o                                port_beat_valid_i, port_beat_i
+hfh_frame     the same ports of frame 4             hfh_recov frame_desc_valid_i, frame_desc_i,   300         the routing into the lane buffers of hfh_recov
+                                                    frame_beat_valid_i, frame_beat_i
+hfh_recov     lane_desc_valid_o, lane_desc_o,       hfh_seq recovery_desc_valid_i,                300         the lane arbiter and the readies of hfh_seq
+              lane_beat_valid_o, lane_beat_o,       recovery_desc_i, recovery_beat_valid_i,
+              seq_cmd_valid_o                       recovery_beat_i, recov_cmd_valid_i
+hfh_gap       gap_event_valid_o, drain_valid_o,     hfh_seq gap_event_valid_i, drain_valid_i,     300         the readies and the lane output of hfh_seq
+              drain_flit_o                          drain_flit_i
+hfh_seq       port_desc_ready_o                     hfh_frame desc_ready_i                        2,000       the output stage of hfh_frame
+hfh_recov     frame_desc_ready_o                    desc_ready_i of frame 4                       2,000       the same in frame 4
+hfh_seq       recovery_desc_ready_o,                hfh_recov lane_desc_ready_i, seq_cmd_ready_i  2,000       the lane buffers and command queue of
+              recov_cmd_ready_o                                                                               hfh_recov
+hfh_seq       gap_event_ready_o                     hfh_gap gap_event_ready_i                     2,000       the event output of hfh_gap
+hfh_seq       quota_o (channel, op, cells)          hfh_buf quota_i                               400         the select and compares of the answer
+hfh_seq       quota_valid_o                         hfh_buf quota_valid_i                         1,650       the grant and the compares of lane 1
+hfh_buf       quota_grant_o                         hfh_seq quota_grant_i                         2,325       800 ps for hfh_seq, setup included
+hfh_gap       cell_write_valid_o                    hfh_buf cell_write_valid_i                    300         the cell allocation of hfh_buf
+hfh_gap       cell_write_o, link_write_valid_o,     hfh_buf cell_write_i, link_write_valid_i,     1,000       bank steering and link queues
+              link_write_o                          link_write_i
+hfh_buf       cell_write_cell_o                     hfh_gap cell_write_cell_i                     1,900       hfh_gap's run, list and table updates
+hfh_buf       cell_link_o                           hfh_gap cell_link_i                           800         the next read address in hfh_gap
+hfh_gap       cell_read_valid_o, cell_read_cell_o   hfh_buf cell_read_valid_i, cell_read_cell_i   1,100       bank choice, SRAM address, cell_read_ready_o
+hfh_buf       cell_read_ready_o                     hfh_gap cell_read_ready_i                     1,500       the engine and walker state of hfh_gap
+hfh_seq       hold_valid_o, gap_cmd_valid_o,        hfh_gap hold_valid_i, gap_cmd_valid_i,        600         gap_cmd_ready_o of hfh_gap
+              gap_cmd_o                             gap_cmd_i
+hfh_gap       gap_cmd_ready_o                       hfh_seq gap_cmd_ready_i                       1,000       the command queue of hfh_seq
+============  ====================================  ============================================  ==========  ==============================================
+
+The ports at 300 ps are driven from flops through a few gates at most. Every other port keeps the
+even split, which makes an output stable 1,565 ps after the edge. The paths from an input straight
+to an output of a unit are listed below with the time between the ready times of their ends. The
+valid of a stream enters early and its ready leaves late, because the ready of hfh_seq depends on
+the lane arbiter's pick among all its inputs. The paths of hfh_seq are those of its netlist at the
+pnr size (make synth-unit), and hfh_rx_parse, hfh_recov, hfh_fanout, hfh_sched, hfh_ring and
+hfh_regs have none.
+
+=========  ===========================================  ===========================================  =========
+Unit       From                                         To                                           Time (ps)
+=========  ===========================================  ===========================================  =========
+hfh_frame  in_i, in_valid_i                             busy_o (even split)                          365
+hfh_seq    port_desc_valid_i, port_desc_i               port_desc_ready_o, recovery_desc_ready_o,    1,700
+                                                        recov_cmd_ready_o, gap_event_ready_o
+hfh_seq    recovery_desc_valid_i, recovery_desc_i       recovery_desc_ready_o                        1,700
+hfh_seq    recov_cmd_valid_i                            recov_cmd_ready_o, recovery_desc_ready_o     1,700
+hfh_seq    gap_event_valid_i                            gap_event_ready_o, recov_cmd_ready_o,        1,700
+                                                        recovery_desc_ready_o
+hfh_seq    port_beat_valid_i, recovery_beat_valid_i     hold_valid_o                                 300
+hfh_seq    port_beat_valid_i, recovery_beat_valid_i     port_beat_ready_o, recovery_beat_ready_o,    1,265
+                                                        lane_valid_o, stat_valid_o (even split)
+hfh_seq    port_beat_i, recovery_beat_i                 hold_o, lane_flit_o (even split)             1,265
+hfh_seq    drain_valid_i, drain_flit_i                  lane_valid_o, lane_flit_o, stat_valid_o,     1,265
+                                                        stat_o (even split)
+hfh_gap    hold_valid_i, gap_cmd_valid_i, gap_cmd_i     gap_cmd_ready_o                              400
+hfh_gap    cell_link_i                                  cell_read_cell_o                             300
+hfh_buf    quota_i                                      quota_grant_o                                1,925
+hfh_buf    quota_valid_i                                quota_grant_o                                675
+hfh_buf    cell_write_valid_i                           cell_write_cell_o                            1,600
+hfh_buf    cell_read_valid_i, cell_read_cell_i          cell_read_ready_o                            400
+=========  ===========================================  ===========================================  =========
+
 Ingress
 -------
 
@@ -1003,8 +1083,8 @@ it, hfh_seq receives it after the restart. The event carries nothing that tells 
 apart, and this is an open point of hfh_seq and hfh_gap.
 
 The link path (link returned, compared with the list's tail, sent as the next read address) is the
-timing loop of the unit, as it is in hfh_buf. Its split between the two units is the timing budget
-of hfh_buf.
+timing loop of the unit, as it is in hfh_buf. Its split between the two units is given in the
+timing budget (Top level).
 
 =================  ===  =======================================  ===========================================================================================
 Port               Dir  Type                                     Description
@@ -1162,33 +1242,6 @@ the views in flops match the counts, the charges of a cycle cover the growth of 
 against a simulation-only map of the allocated cells, no cell is handed out while it is allocated
 and every freed cell was allocated. Further assertions check that S is at least 0 whenever neither
 lane is idle and that a lane writes only cells granted to it.
-
-Timing budget
-^^^^^^^^^^^^^
-
-Three paths cross between hfh_buf and its neighbours within one cycle: the quota answer to hfh_seq,
-the cell allocation of a hfh_gap write and the link loop of a drain (link returned, next read
-address, read accepted). A fourth, the command handshake between hfh_seq and hfh_gap, is listed
-with them. Each is split at the ports by the times in the table, counted from the
-clock edge in the 3,125 ps period. The driving unit must have the signal stable by that time, and
-the receiving unit is timed with it as its input delay. Ports not listed are driven from registers
-and keep the default split of half the period.
-
-===================================================  ===========  ==========  ===========================================
-Signal                                               Driven by    Ready (ps)  Use after it
-===================================================  ===========  ==========  ===========================================
-quota_i (channel, op, cells)                         hfh_seq      400         the select and compares of the answer
-quota_valid_i                                        hfh_seq      2,000       gates the grant only
-quota_grant_o                                        hfh_buf      2,325       800 ps for hfh_seq, setup included
-cell_write_valid_o of hfh_gap                        hfh_gap      300         the allocation of hfh_buf
-cell_write_o, link_write_valid_o, link_write_o       hfh_gap      1,000       bank steering and link queues
-cell_write_cell_o                                    hfh_buf      800         hfh_gap's run, list and table updates
-cell_link_o                                          hfh_buf      800         the next read address in hfh_gap
-cell_read_valid_o, cell_read_cell_o of hfh_gap       hfh_gap      1,100       bank choice, SRAM address, cell_read_ready_o
-cell_read_ready_o                                    hfh_buf      1,500       the engine and walker state of hfh_gap
-hold_valid_i, gap_cmd_valid_i, gap_cmd_i of hfh_gap  hfh_seq      600         gap_cmd_ready_o of hfh_gap
-gap_cmd_ready_o                                      hfh_gap      1,000       the command queue of hfh_seq
-===================================================  ===========  ==========  ===========================================
 
 =================  ===  ====================================  ========================================================================
 Port               Dir  Type                                  Description

@@ -137,11 +137,14 @@ Constraints
 The same constraints apply to a unit top and to hfh. Every unit data input comes from another
 unit, so the period of a path that crosses a unit port is split between the two sides. A unit that
 meets its constraints then meets the period at the top for every path across its ports, as long as
-the unit on the other side meets its own. The split is even, except on the one-cycle paths between
-hfh_seq, hfh_gap and hfh_buf, whose ports take the ready times of the timing budget in the
-architecture specification (hfh_buf, Timing budget) as the receiver's input delay and the period
-less the ready time as the driver's output delay. A path that passes straight from an evenly split
-data input to an evenly split output is left with no time and is always reported.
+the unit on the other side meets its own. The split is even, except on the ports of the paths that
+cross two or three units within one cycle, which take the ready times of the timing budget in the
+architecture specification (Top level, Timing budget) as the receiver's input delay and the period
+less the ready time as the driver's output delay. syn/constraints.sdc holds them in one table by
+unit, and it stops with an error when the table names a port that the unit does not have. A path
+that passes straight from an evenly split data input to an output is left with 5 ps or less. make
+synth-unit reports every path from an input to an output (in2out in summary.txt and ports.txt), and
+the timing budget lists those of this tree.
 
 Port delays count from the clock's arrival at one flop of the unit (the reference pin), because at
 the top the unit on the other side of a port is clocked by the same balanced tree. Before the clock
@@ -156,8 +159,8 @@ Constraint               Value                                        Reason
 clock core_clock         clk_i, 3,125 ps                              the 320 MHz core clock
 maximum input delay      1,560 ps on every data input                 the logic in front of the port in the driving unit, half the period
 maximum output delay     1,560 ps on every output                     the logic behind the port in the receiving unit, half the period
-budgeted ports           ready time as input delay, 3,125 ps less it  the split of the one-cycle paths between hfh_seq, hfh_gap and
-                         as output delay, hfh_seq, hfh_gap, hfh_buf   hfh_buf that the architecture specification gives
+budgeted ports           ready time as input delay, 3,125 ps less it  the split of the paths across two or three units that the
+                         as output delay                              architecture specification gives
 minimum input delay      30 ps on every data input                    the earliest change, which the driving unit's minimum output delay holds it to
 minimum output delay     -30 ps on every output                       the output holds 30 ps after the edge, about the hold time of an ASAP7 flop at the BC corner
 driving cell             BUFx2_ASAP7_75t_R on data inputs             a realistic input slew
@@ -182,8 +185,8 @@ other timing exception.
 
 The reset feeds logic, and not only the asynchronous reset of a flop, in the places below. In the
 units each holds a ready, a valid, a RAM enable or the lane arbiter's picks low in reset. A path
-that ends at an output of the unit runs from rst_ni to that output and is timed against the 1,560 ps
-output delay.
+that ends at an output of the unit runs from rst_ni to that output and is timed against the output
+delay of that port.
 
 =============  ================  ===================================  ==============================================================
 Unit           Module            Signal                               What it gates
