@@ -22,6 +22,47 @@ module tb_top_latency_frames;
     return h.ip($sformatf("239.8.%0d.%0d", line, channel));
   endfunction
 
+  // block, rings and channels, also taken by top_latency_burst
+  task automatic set_up(input int ring_size_log2);
+    hfh_top_reset();
+    h.power_on();
+    h.flush_ports();
+
+    h.set_profile_mold(Profile);
+    for (int r = 0; r < Rings; r++) begin
+      h.set_ring(r, ring_size_log2);
+      h.relax_ring(r);
+    end
+    for (int c = 0; c < Channels; c++) begin
+      automatic int pair = c / PairChannels;
+      h.map_group(2 * pair, group_of(c, 0), 36000 + c, c, h.LineA);
+      h.map_group(2 * pair + 1, group_of(c, 1), 36000 + c, c, h.LineB);
+      h.set_channel(c, Profile, h.ArbAb, 2000, h.RecoverNone, 3, ReserveKib, CapKib);
+      h.subscribe(c % Rings, c, 1, 0);
+      hfh_top_session(c, 64'h4c46_5200_0000_0000 | longint'(c), 16'h0);
+    end
+    h.enable_ports(4'b1111);
+  endtask
+
+  task automatic ring_drops(output longint drops);
+    drops = 0;
+    for (int r = 0; r < Rings; r++) begin
+      logic [31:0] value;
+      h.reg_read(h.ring_base(r) + h.RingDrops, value);
+      drops += value;
+    end
+  endtask
+
+  // hard checks after the latency report
+  task automatic check_end(input longint drops);
+    for (int p = 0; p < Ports; p++) h.check_port(p);
+    for (int c = 0; c < Channels; c++) h.check_stats(c);
+    if (hfh_top_latency_count() < 1000) fail("too few messages measured");
+    if (hfh_tb_stage_pkg::errors > 0 || hfh_tb_stage_pkg::untraced > 0)
+      fail("the stage monitor could not trace every measured record");
+    if (drops > 0) fail($sformatf("%0d ring drops at 80%% load", drops));
+  endtask
+
   // 80% of line rate on every port, every frame on both lines of its pair, B behind A by
   // +line_b_delay cycles (40 unless given)
   task automatic load(input int cycles);
@@ -61,7 +102,7 @@ module tb_top_latency_frames;
   initial
     if (h.selected("top_latency_frames")) begin
       automatic int seed;
-      automatic longint drops = 0;
+      longint drops;
       longint above;
 
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -69,36 +110,15 @@ module tb_top_latency_frames;
       h.watchdog_limit = 200_000;
       h.host.latency = ResponseCycles;
       h.host.jitter = 0;
-      hfh_top_reset();
-      h.power_on();
-      h.flush_ports();
-
-      h.set_profile_mold(Profile);
-      for (int r = 0; r < Rings; r++) begin
-        h.set_ring(r, 18);
-        h.relax_ring(r);
-      end
-      for (int c = 0; c < Channels; c++) begin
-        automatic int pair = c / PairChannels;
-        h.map_group(2 * pair, group_of(c, 0), 36000 + c, c, h.LineA);
-        h.map_group(2 * pair + 1, group_of(c, 1), 36000 + c, c, h.LineB);
-        h.set_channel(c, Profile, h.ArbAb, 2000, h.RecoverNone, 3, ReserveKib, CapKib);
-        h.subscribe(c % Rings, c, 1, 0);
-        hfh_top_session(c, 64'h4c46_5200_0000_0000 | longint'(c), 16'h0);
-        next_sequence[c] = 1;
-      end
-      h.enable_ports(4'b1111);
+      set_up(18);
+      for (int c = 0; c < Channels; c++) next_sequence[c] = 1;
 
       hfh_tb_stage_pkg::start();
       hfh_top_warmup(h.cycle + WarmupCycles);
       load(WarmupCycles + MeasureCycles);
       h.wait_quiet();
       h.check_records(1);
-      for (int r = 0; r < Rings; r++) begin
-        logic [31:0] value;
-        h.reg_read(h.ring_base(r) + h.RingDrops, value);
-        drops += value;
-      end
+      ring_drops(drops);
 
       above = hfh_top_latency_above(TargetCycles);
       $display(
@@ -113,12 +133,7 @@ module tb_top_latency_frames;
       hfh_tb_stage_pkg::take_model();
       hfh_tb_stage_pkg::report($sformatf("%0d rings", Rings));
 
-      for (int p = 0; p < Ports; p++) h.check_port(p);
-      for (int c = 0; c < Channels; c++) h.check_stats(c);
-      if (hfh_top_latency_count() < 1000) fail("too few messages measured");
-      if (hfh_tb_stage_pkg::errors > 0 || hfh_tb_stage_pkg::untraced > 0)
-        fail("the stage monitor could not trace every measured record");
-      if (drops > 0) fail($sformatf("%0d ring drops at 80%% load", drops));
+      check_end(drops);
       if (above > 0)
         miss("latency", $sformatf(
              "latency above %0d cycles at 80%% load of full frames (max %0d)",
