@@ -235,6 +235,9 @@ ring count from the configuration adapts to the 4 rings of that size.
    * - top_latency_frames
      - 16 channels in AB mode, 8 on each port pair, both lines of a pair carrying the same frames of sixty 24-byte messages of one channel at 80% of line rate on all ports, one low-latency ring per channel (4 channels a ring at the pnr size), 1 us write latency
      - the latency of top_latency with full frames, at most 48 cycles for every message after warm-up, with p50, p99.9 and maximum printed. Every record is compared with the reference model and traced by the stage monitor, and no ring may drop
+   * - top_latency_burst
+     - the load of top_latency_frames, but every frame is sent at one beat per cycle as the stream rules allow, both lines of a pair start each frame in the same cycle, and each port idles a quarter of the frame's wire time after it, one 1 MiB low-latency ring per channel (4 channels a ring at the pnr size), every write response 320 cycles after its AW handshake, 80,000 cycles
+     - the latency of top_latency after each channel's first frame, which is provisional until the channel is synchronized, at most 48 cycles, with p50, p99, p99.9, maximum and the count above 48 printed for those messages and for all of them, each with the stage monitor's breakdown. Every message is measured exactly once, every record is compared with the reference model and traced by the stage monitor, and no ring may drop
    * - top_write_rate
      - 8 A_ONLY channels, two on each port, each subscribed by every data ring, one message of 900 to 1,400 bytes per packet and 60 packets per channel at line rate on all ports, every ring 1 MiB in write-combining mode with COMBINE_TIMER, PUBLISH_TIMER and THRESHOLD at 0, each write response 320 cycles after its AW handshake. One run has WRITE_LIMIT.BURSTS at 64, and another has it at 256 with a host that holds AWREADY low while 64 bursts are outstanding. At the pnr size the ports are paced to 38% of line rate and 22 packets are sent per channel, so that the 1,024 cells hold the backlog
      - over 24 rounds of 64 bursts from the first AW 2,500 cycles after the traffic starts, at most 321 cycles per round and at least 51.04 bytes per cycle in both runs. The timers are then set to 1 so that the rest is published. Every record is compared with the reference model, and because every ring takes every message its queues overflow, so a missing item is accepted only behind the delivery GAP record that names it. Every write response must come exactly 320 cycles after its AW
