@@ -418,6 +418,16 @@ channel's state sits in flops and reset clears it, so a channel whose state was 
 as unsynchronized with epoch 0. The settings loaded at the commit event and the provisional runs of
 the two ports and the recovery input are flops written by stage C.
 
+Stage C has no register inside it. Its longest paths run from the forwarding and the choice of the
+event's run through the gap search of hfh_seq_piece and the outcome of a close or a message to the
+follow-up event, and three measures shorten them. The compares of a close's run id with the current
+and pending ids, which decide whether the close is judged against the pending bank, are made against
+every forwarding source beside the forwarding, which then only selects a result. The report of a
+lost head gap compares the head gap with E on the outcome of each event kind before the outcomes are
+merged. The arbiter writes the classify stage's follow-up event behind the kept entries of its queue
+in every cycle, valid or not, and counts it from a flop in the next cycle. The valid reaches
+nothing else, and an event posted in stage C can be chosen in the next cycle.
+
 The quota request is decided apart from the rest of the classification, so quota_o does not depend
 on quota_grant_i in the same cycle, and the classification then takes the grant as given.
 

@@ -98,6 +98,9 @@ module hfh_seq_arb
   // follow-up events
   event_t                              reinject_q       [ReinjectDepth];
   logic      [$clog2(ReinjectDepth):0] reinject_count_q;
+  logic                                reinject_added_q;
+  logic      [$clog2(ReinjectDepth):0] reinject_count;
+  logic      [$clog2(ReinjectDepth):0] reinject_kept;
 
   // A SNAP_BEGIN that finds its channel draining comes back as a follow-up, so no recovery item
   // may pass it. Recovery waits until the classify stage has seen it and its follow-up is queued.
@@ -260,7 +263,7 @@ module hfh_seq_arb
     pick_recovery  = 1'b0;
     busy           = !room_i || !rst_ni;
     if (busy) begin
-    end else if (reinject_count_q != '0
+    end else if (reinject_count != '0
         && !(reinject_q[0].kind == EV_CLOSE && dup_held[reinject_q[0].source[0]])) begin
       reinject_pop = 1'b1;
     end else if (head_pick_ok[0]) begin
@@ -275,7 +278,7 @@ module hfh_seq_arb
       down_pop = 1'b1;
     end else if (recov_cmd_valid_i) begin
       pick_recov_cmd = 1'b1;
-    end else if (recovery_desc_valid_i && snap_quiet_q == '0 && reinject_count_q == '0
+    end else if (recovery_desc_valid_i && snap_quiet_q == '0 && reinject_count == '0
         && !recovery_blocked_q && !recovery_waits && !dup_held[0]
         && (recovery_desc_i.kind inside {KIND_HEARTBEAT, KIND_NONE, KIND_SNAP_BEGIN, KIND_SNAP_END}
         || verdict_room_i[SourceRecovery])) begin
@@ -447,24 +450,29 @@ module hfh_seq_arb
     end
   end
 
-  // follow-up queue
+  // The follow-up that the classify stage posts is written behind the kept entries at once and
+  // counted one cycle later, so its late valid reaches one flop only.
+  assign reinject_count = reinject_count_q + ($clog2(ReinjectDepth) + 1)'(reinject_added_q);
+  assign reinject_kept  = reinject_count - ($clog2(ReinjectDepth) + 1)'(reinject_pop);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reinject_count_q <= '0;
+      reinject_added_q <= 1'b0;
     end else begin
-      reinject_count_q <= reinject_count_q + ($clog2(ReinjectDepth) + 1)'(reinject_valid_i) -
-          ($clog2(ReinjectDepth) + 1)'(reinject_pop);
+      reinject_count_q <= reinject_kept;
+      reinject_added_q <= reinject_valid_i;
     end
   end
 
+  // every entry above the kept ones takes the classify stage's event, valid or not
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < ReinjectDepth; i++) begin
-      logic [$clog2(ReinjectDepth):0] slot;
-      slot = reinject_pop ? reinject_count_q - 1'b1 : reinject_count_q;
-      if (reinject_pop && i + 1 < ReinjectDepth) begin
-        reinject_q[i] <= reinject_q[i+1];
-      end
-      if (reinject_valid_i && 32'(slot) == i) begin
+      if (32'(reinject_kept) > i) begin
+        if (reinject_pop && i + 1 < ReinjectDepth) begin
+          reinject_q[i] <= reinject_q[i+1];
+        end
+      end else begin
         reinject_q[i] <= reinject_i;
       end
     end
@@ -567,7 +575,7 @@ module hfh_seq_arb
 
   reinject_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reinject_valid_i |-> 32'(reinject_count_q) < ReinjectDepth || reinject_pop);
+      reinject_valid_i |-> 32'(reinject_kept) < ReinjectDepth);
 
   one_event_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

@@ -17,6 +17,8 @@ module hfh_seq_classify
     input  logic                      [    TickW-1:0] tick_count_i,
     input  logic                                      other_down_i,
     input  hfh_seq_pkg::run_t                         run_i,
+    // the run's id is new to the synchronized state: not current, and the pending id during a hold
+    input  logic                                      pending_id_i,
     input  hfh_seq_pkg::run_t                         other_run_i,
     input  logic                      [    TimeW-1:0] time_i,
     // profile, timeout, retries, reserve and cap are read by other units
@@ -75,6 +77,9 @@ module hfh_seq_classify
   hfh_gap_cmd_t                 effect             [2];
   judge_t                       judged;
   logic                         kick;
+  // The head gap starts at E after the event. It is compared on the outcome of each kind before
+  // they are merged, so that the kick does not wait for the merged state.
+  logic                         head_at_e;
   // the close of a run cut inside a gap keeps its messages in the gap that its packet stays in
   logic                         partial;
 
@@ -106,8 +111,8 @@ module hfh_seq_classify
 
   // During a session hold a closing run of the pending id is judged against the second bank,
   // which a hold starts at the profile's first_sequence.
-  assign pending_close = valid_i && event_i.kind == EV_CLOSE && settings_i.enable && st.synced
-      && run_i.fresh && run_i.session != st.session && (!st.hold || run_i.session == st.pending);
+  assign pending_close = valid_i && event_i.kind == EV_CLOSE && settings_i.enable && run_i.fresh
+      && pending_id_i;
 
   always_comb begin
     pending_base = st.pending_bank;
@@ -344,12 +349,21 @@ module hfh_seq_classify
     emits_session    = 1'b0;
     held             = st;
 
+    head_at_e        = cs.gaps[0].first == cs.expected;
+
     if (valid_i) begin
       case (event_i.kind)
-        EV_MESSAGE: out = message_outcome;
-        EV_CLOSE:   out = close_outcome;
+        EV_MESSAGE: begin
+          out       = message_outcome;
+          head_at_e = message_outcome.state.gaps[0].first == message_outcome.state.expected;
+        end
+        EV_CLOSE: begin
+          out       = close_outcome;
+          head_at_e = close_outcome.state.gaps[0].first == close_outcome.state.expected;
+        end
         EV_KICK, EV_GAP, EV_COMMIT, EV_LINE_DOWN, EV_RECOV: begin
           out.state         = control_state;
+          head_at_e         = control_state.gaps[0].first == control_state.expected;
           out.command_valid = control_command_valid;
           for (int unsigned k = 0; k < 3; k++) begin
             out.command[k] = control_command[k];
@@ -398,10 +412,12 @@ module hfh_seq_classify
       end
     end
 
-    // a heartbeat above H, or the abort of a part delivered packet E, opens [H, open_top)
+    // A heartbeat above H, or the abort of a part delivered packet E, opens [H, open_top). Either
+    // event leaves E as it was judged.
     if (open_below && piece.open_ok) begin
       out.state.gaps = piece.open_gaps;
       out.state.high = open_top;
+      head_at_e      = piece.open_gaps[0].first == cs.expected;
       if (piece.open_new) begin
         out.stat_valid = 1'b1;
         out.stat.gaps  = judged.gap_counted;
@@ -476,13 +492,14 @@ module hfh_seq_classify
       held.pending_bank.filled = pending_base.filled || out.placed_drain;
       held.pending_bank.carried = pending_base.carried | (2'b01 << (run_i.line == LINE_B));
       out.state = held;
+      head_at_e = st.gaps[0].first == st.expected;
     end
 
     // a lost head gap of a settled channel is reported by a follow-up event
     kick = (out.state.synced && !out.state.draining && out.state.cutting && settings_i.enable)
-        || (out.state.synced && !out.state.draining && out.state.gaps[0].valid && out.state.gaps[0].first == out.state.expected
+        || (out.state.synced && !out.state.draining && out.state.gaps[0].valid && head_at_e
         && out.state.gaps[0].state == GAP_LOST && settings_i.enable)
-        || (out.state.synced && out.state.gaps[0].valid && out.state.gaps[0].first == out.state.expected
+        || (out.state.synced && out.state.gaps[0].valid && head_at_e
         && out.state.gaps[0].state == GAP_SNAP_WAIT && settings_i.enable)
         || (out.state.switching && !out.state.gaps[0].valid && !out.state.draining);
     for (int unsigned i = 0; i < NumGaps; i++) begin
@@ -491,16 +508,20 @@ module hfh_seq_classify
       end
     end
 
-    if (valid_i && kick && !out.reinject_valid && event_i.kind != EV_COMMIT) begin
-      out.reinject_valid    = 1'b1;
+    // The kick fills the follow-up of an event that posts none other, and its data is set
+    // without it, so that the late kick decides only the valid.
+    if (!out.reinject_valid) begin
       out.reinject.kind     = EV_KICK;
       out.reinject.blocking = 1'b0;
     end
+    out.reinject_valid = out.reinject_valid || (valid_i && kick && event_i.kind != EV_COMMIT);
 
-    // the arbiter holds a port after a packet end until its close has run
-    release_o = valid_i && event_i.blocking
-        && ((event_i.kind == EV_MESSAGE && !(out.reinject_valid && out.reinject.kind == EV_CLOSE
-        && out.reinject.source == event_i.source)) || (event_i.kind == EV_CLOSE && out.run_done));
+    // The arbiter holds a port after a packet end until its close has run. The release is taken
+    // from the message outcome, before the kick.
+    release_o = valid_i && event_i.blocking && ((event_i.kind == EV_MESSAGE
+        && !(message_outcome.reinject_valid && message_outcome.reinject.kind == EV_CLOSE
+        && message_outcome.reinject.source == event_i.source))
+        || (event_i.kind == EV_CLOSE && out.run_done));
 
     state_o = out.state;
 
@@ -527,6 +548,10 @@ module hfh_seq_classify
   quota_request_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && event_i.kind == EV_MESSAGE |-> out.need_quota == judged.hold_wanted);
+
+  head_at_e_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i |-> head_at_e == (state_o.gaps[0].first == state_o.expected));
 
   // items the lane makes carry no packet flags
   lane_item_flags_clear_a :

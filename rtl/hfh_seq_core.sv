@@ -102,6 +102,8 @@ module hfh_seq_core
   run_t                             run_q              [ NumSources];
   logic             [          1:0] run_c;
   logic             [          1:0] other_c;
+  run_t                             run_c_read;
+  logic                             pending_c;
 
   // classify outputs
   chan_state_t                      next_state;
@@ -221,6 +223,34 @@ module hfh_seq_core
     end
   end
 
+  // The id compares that send a close to the pending bank are made against every forwarding
+  // source, so that they run beside the forwarding instead of after it. They read only the ids
+  // and flags of the state and the run.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pending_id(input chan_state_t state, input run_t run);
+    return state.synced && run.session != state.session
+        && (!state.hold || run.session == state.pending);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign run_c_read = run_q[run_c];
+
+  always_comb begin
+    pending_c = known_c_q && pending_id(ram_c_q, run_c_read);
+    if (fwd_b2_c_q) begin
+      pending_c = pending_id(state_b2_q, run_c_read);
+    end
+    if (fwd_b1_c_q) begin
+      pending_c = pending_id(state_b1_q, run_c_read);
+    end
+    if (fwd_w_c_q) begin
+      pending_c = pending_id(state_w_q, run_c_read);
+    end
+    if (fwd_u_c_q) begin
+      pending_c = pending_id(state_u_q, run_c_read);
+    end
+  end
+
   assign port_event = event_c_q.source != SourceRecovery && event_c_q.source != SourceLane;
   assign run_event = event_c_q.source != SourceLane;
   assign run_c = event_c_q.source == SourceRecovery ? 2'd2 : {1'b0, event_c_q.source[0]};
@@ -240,7 +270,8 @@ module hfh_seq_core
       .packet_mode_i   (packet_mode_c_q),
       .tick_count_i    (tick_count_q),
       .other_down_i    (other_down),
-      .run_i           (run_q[run_c]),
+      .run_i           (run_c_read),
+      .pending_id_i    (pending_c),
       .other_run_i     (run_q[other_c]),
       .time_i          (time_i),
       .channel_cfg_i   (channel_cfg_i[channel_c[ChannelAddrW-1:0]]),
@@ -414,6 +445,11 @@ module hfh_seq_core
       && fwd_w_c_q == (valid_w_q && channel_w_q == channel_c)
       && fwd_b1_c_q == (valid_b1_q && channel_b1_q == channel_c)
       && fwd_b2_c_q == (valid_b2_q && channel_b2_q == channel_c));
+
+  pending_id_match_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_c_q |-> pending_c == pending_id(
+      state_c, run_c_read
+  ));
 
   close_from_run_source_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
