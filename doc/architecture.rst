@@ -397,7 +397,6 @@ line R, s outside every gap                dropped and counted in DUP_R
 s = E, channel draining                    held at the end of the drain list (quota checked), E advances
 s = E, not draining                        delivered on the lane output, E advances, the head gap shrinks
 s inside a gap                             held at the end of the run before the gap, the start of the run after it, or as a new run that splits it
-s at or above H, other port's run holds s  duplicate when the port's own run does not take the message, see below
 s at or above H                            provisional, held in the port's provisional run until the packet closes
 =========================================  ========================================================================================================
 
@@ -440,9 +439,11 @@ that holds only that start lies between two adjacent gaps and drains all the sam
 A packet inside a gap is held from its message 0 as a provisional run and commits into the gap when
 it closes, except that a one-message packet is held at once. At the first position of a gap that
 holds an index above 0, such a one-message packet is a duplicate. A message inside a gap with an
-index above 0 that continues no run is refused, and so is a port's message above H with an index
-above 0 that continues no run, which follows when the other port's run held the start of its packet
-and was discarded. A line R packet inside a gap and away from E is held in the same way, in a
+index above 0 that continues no run is refused, and so is a port's message with an index above 0
+that continues no run above H, on an unsynchronized channel or with a new id. That follows when the
+port's message 0 was refused or was a duplicate of the other port's run, or when a channel starts
+in the middle of a packet, so in packet sequencing a first packet always synchronizes with a run
+that starts at message 0. A line R packet inside a gap and away from E is held in the same way, in a
 provisional run of the recovery input that hfh_gap keeps beside the two port runs, and it commits
 into the gap at its close. Its message 0 starts the run and the message with last_in_packet set
 closes it (`Packet close`_). A heartbeat at E is
@@ -467,19 +468,22 @@ the run (a skipped position, a refused hold, the 513th provisional message) is r
 of its packet.
 
 A port's message that would open a run or be held at once at the tail, because it lies at or
-above H, starts an unsynchronized channel or carries a new id, is first compared with the other
-port's run. When the message continues no run of its own port (the port's run is closed or
-belongs to another channel), and the other port's run is open on the same channel with the same
-session id and contains the position, the message is a duplicate of its line and takes no quota.
-A run whose first position is p contains s when (s - p) modulo the sequence width is below its
-count, and in packet sequencing when s = p. The runs are flops that stage C writes, so the event of the next cycle
-compares against the run as its predecessor left it, and the comparison is a subtraction against
-that one register. A run of its own port keeps taking the packet's messages even where the other
-port's run contains them, because a message that skips a position of its run would be refused.
-Where the lead between the lines changes inside a packet, the positions after the change are
-therefore held by both runs until the first of the two closes. A port that drops the start of a
-packet this way opens its run at the first message that no run of the other port contains.
-Line R messages are not compared.
+above H, starts an unsynchronized channel or carries a new id, asks the quota and is held as
+usual, also where the other port's run holds its position, so that either line's copy stands when
+the other's packet is aborted. Only where such a message continues no run of its own port (the
+port's run is closed or belongs to another channel) and is refused, by the quota, for want of a
+gap slot, or by the index rule of packet sequencing below, is it compared with the other port's
+run. When that run is open on the same channel with the same session id and contains the
+position, the refusal becomes a duplicate of the message's line: the message is counted in DUP_A
+or DUP_B instead of REFUSED, no run is written, and the port's next message of the packet is
+judged afresh. A run whose first position is p contains s when (s - p) modulo the sequence width
+is below its count, and in packet sequencing when s = p. The runs are flops that stage C writes,
+so the event of the next cycle compares against the run as its predecessor left it. The quota
+request does not depend on the comparison. The position subtraction and the session compare run
+beside the round trip to hfh_buf, and their result only selects between refusal and duplicate
+once the grant has returned. Where both runs hold a position, the run that closes second finds it
+filled and frees its copy as a duplicate, and an abort discards only the aborted port's run, so
+the other run holds the position alone. Line R messages are not compared.
 
 Packet close
 ~~~~~~~~~~~~
@@ -534,10 +538,10 @@ The first packet of an unsynchronized channel is provisional as a whole. Its clo
 the position of the packet's message 0, which in message sequencing is the run's first position
 less the index of its first message and in packet sequencing is the run's packet. It raises the
 epoch and emits a SESSION item. A run that starts at E is then committed in the same event and
-drains right after the SESSION record. A run that starts above E, because the other port's run
-held the packet's first messages, posts its close again, and the following close events commit it
-as an ordinary run above H, opening [E, p). The other port's run, still marked as a first packet,
-closes against the synchronized channel like any run.
+drains right after the SESSION record. A run that starts above E, because the packet's first
+messages were duplicates of the other port's run, posts its close again, and the following close
+events commit it as an ordinary run above H, opening [E, p). The other port's run, still marked as
+a first packet, closes against the synchronized channel like any run.
 
 In packet sequencing a run stays provisional while its packet lies in a gap or at or above H, and
 also while its packet is E and the message that continues the run lies above the expected index.
@@ -689,8 +693,9 @@ same actions as in `Packet close`_. A gap opened in the pending bank counts in G
 window and posts nothing to hfh_recov. Commands and holds of the pending bank carry the epoch of the
 new session. A close of a run of the new id from the other line ends the hold in the same event.
 No port waits for the change, and a close is judged before later messages of its channel as usual.
-A packet of the new id that the other port's run held whole, up to its last message, opens no run
-(`Classification`_), so its end neither starts nor ends the hold and sets no bit of its line.
+A packet of the new id whose messages up to its last were all duplicates of the other port's run
+opens no run (`Classification`_), so its end neither starts nor ends the hold and sets no bit of its
+line.
 
 At the end of the hold every open gap of the old session is marked lost, and the lost-gap reports of
 `Gaps and windows`_ close the old session one gap and one drain at a time, while runs of the new id

@@ -466,22 +466,26 @@ messages. Its later messages that would be provisional are refused and counted
 in REFUSED, and their positions stay open. The same holds for the rest of a
 packet after one of its provisional messages was refused by the buffer quota.
 
-A position is held provisionally by one line at a time. A message of port 0 or
-port 1 that would be provisional, and whose packet has no provisional or refused
-message yet, is a duplicate when the other port of its lane holds an open
+Both lines can hold a position provisionally, so that the copy of one line
+stands when the other line's packet is aborted. A message of port 0 or port 1
+that would be provisional, and whose packet has no provisional message yet and
+no message refused by the buffer quota, asks for its cells and is held as
+above, also when the other port of its lane holds the same position. Where such
+a message would be refused, by the buffer quota, for want of a fifth gap, or as
+a packet-sequenced message above index 0 that continues no run (see `Packet
+sequencing`_), it is a duplicate instead when the other port holds an open
 provisional run of the same channel and session id that contains its position.
 In packet sequencing the run contains every message of its packet. The message
-is dropped and counted in DUP_A or DUP_B, takes no cells, and its packet stays
-without a provisional message, so the port's next message of the packet is
-judged by this rule again. A message that continues a packet of its own port
-that already has provisional messages is provisional as above, also when the
-other port's run contains its position. When the other port's packet is aborted,
-the positions that its run held stay open like the rest of that packet, and the
-copies dropped by this rule are not restored, so those positions are taken from
-a later packet of either line or recovered. A packet whose last message is
-dropped by this rule has closed nothing, so in a session change it does not
-count as a packet of the new id from its line. Line R messages are judged
-without this rule.
+is dropped and counted in DUP_A or DUP_B and not in REFUSED, takes no cells,
+and leaves its packet as it was, so the port's next message of the packet is
+judged by this rule again. Its position is left to the other port's run. When
+the other port's packet is aborted, the positions that its run held stay open
+like the rest of that packet, and the copies of them that this port holds
+stand. When the other port's packet closes without error first, the provisional
+messages of this port at the positions that it filled are duplicates when their
+own packet closes. A packet whose last message is dropped by this rule has
+closed nothing, so in a session change it does not count as a packet of the new
+id from its line. Line R messages are judged without this rule.
 
 As a consequence, when one line's packet holds positions above H, a copy of
 those positions from the other line that reaches E first is delivered first,
@@ -680,11 +684,16 @@ delivered messages.
 Every record of the channel that sequencing releases carries the
 packet-sequencing flag, and message records carry their index.
 
-A packet at or above H is provisional from its message 0. A message of such a
-packet whose index is above 0 and whose packet holds no provisional message of
-its port is refused and counted in REFUSED, so the packet stays missing. This
-happens, for example, when the other line's run held the start of the packet
-(see `Provisional messages`_) and was then aborted or refused by the quota.
+A packet at or above H is provisional from its message 0, and so are the first
+packet of an unsynchronized channel and the first packet of a new session id. A
+message of such a packet whose index is above 0 and whose packet holds no
+provisional message of its port is refused and counted in REFUSED, so the
+packet stays missing, and an unsynchronized channel is synchronized by a later
+packet. This happens when the quota refused the packet's message 0, when a
+channel starts in the middle of a packet, and when message 0 was a duplicate of
+the other line's run (see `Provisional messages`_) and that run was then
+aborted. While the other line's open run holds the packet, the message is a
+duplicate instead.
 
 Reorder buffer
 ~~~~~~~~~~~~~~
