@@ -52,6 +52,7 @@ module hfh_seq_judge
   logic                           run_drop;
   logic                           recovery_dup;
   logic                           other_holds;
+  logic                           start_late;
   packet_action_e                 packet_action;
   packet_action_e                 judge;
   logic                           packet_step;
@@ -116,9 +117,9 @@ module hfh_seq_judge
         && message.index == run_i.index + IndexW'(run_i.count)
       : message.position == ((run_i.first + PositionW'(run_i.count)) & mask_i);
 
-  // A port's message that would open a run or be held at the tail is a duplicate while the other
-  // port's open run holds its position, so both lines never take cells for one position. The
-  // port's own run keeps taking its packet, because a skipped position would refuse the rest.
+  // A port's message that would open a run or be held at the tail, and is refused, is a duplicate
+  // instead while the other port's open run holds its position. The refusal follows the grant, so
+  // this compare stays off the quota request and only picks DUP over REFUSED after the grant.
   assign other_holds = is_port && !run_active && message.kind == KIND_MESSAGE
       && other_run_i.channel == event_i.channel && other_run_i.session == message.session
       && run_holds(
@@ -129,6 +130,9 @@ module hfh_seq_judge
       mask_i,
       packet_mode_i
   ) && (!st.synced || fresh_id || (message.session == st.session && region == REGION_ABOVE));
+
+  // a packet-sequenced first packet starts no run above index 0
+  assign start_late = packet_mode_i && message.index != '0;
 
   assign recovery_dup = message.line == LINE_R && (!(region inside {REGION_AT_E, REGION_BOTTOM,
       REGION_JOIN, REGION_TOP, REGION_SPLIT}) || (region == REGION_AT_E && off_high == '0));
@@ -210,10 +214,8 @@ module hfh_seq_judge
         && !message.aborted && message.kind == KIND_MESSAGE) begin
       if (run_continues) begin
         hold_wanted = !run_i.refusing && run_i.count < RunCountW'(ProvisionalDepth) && run_next;
-      end else if (other_holds) begin
-        hold_wanted = 1'b0;
       end else if (!st.synced || fresh_id) begin
-        hold_wanted = message.line != LINE_R;
+        hold_wanted = message.line != LINE_R && !start_late;
       end else if (message.session != st.session) begin
         hold_wanted = 1'b0;
       end else if (recovery_dup) begin
@@ -247,6 +249,7 @@ module hfh_seq_judge
     judge_o.run_drop      = run_drop;
     judge_o.recovery_dup  = recovery_dup;
     judge_o.other_holds   = other_holds;
+    judge_o.start_late    = start_late;
     judge_o.packet_step   = packet_step;
     judge_o.gap_counted   = gap_counted;
     judge_o.action        = judge;

@@ -212,8 +212,9 @@ module hfh_seq_message
           out.run = '0;
         end
       end
-    end else if (judged.other_holds) begin
-      dup = 1'b1;
+    end else if ((!st.synced || judged.fresh_id) && message.line != LINE_R
+        && judged.start_late) begin
+      refused = 1'b1;
     end else if ((!st.synced || judged.fresh_id) && message.line != LINE_R) begin
       // the first packet of an unsynchronized channel, or of a new session, is provisional
       // as a whole
@@ -235,7 +236,7 @@ module hfh_seq_message
         out.run.count = RunCountW'(1);
       end else begin
         refused          = 1'b1;
-        out.run.refusing = 1'b1;
+        out.run.refusing = !judged.other_holds;
       end
       if (message.last_in_packet) begin
         if (quota_grant_i) begin
@@ -302,7 +303,7 @@ module hfh_seq_message
             out.run.count = RunCountW'(1);
           end else begin
             refused          = 1'b1;
-            out.run.refusing = 1'b1;
+            out.run.refusing = !judged.other_holds;
           end
         end
         PACKET_REFUSE: begin
@@ -375,6 +376,12 @@ module hfh_seq_message
       out.job.hold  = 1'b1;
       out.verdict   = VERDICT_HOLD;
     end
+    // a refused copy whose position the other port's run holds is left to that run
+    if (refused && judged.other_holds) begin
+      refused = 1'b0;
+      dup     = 1'b1;
+    end
+
     out.need_quota = need_quota;
     out.stat_valid = 1'b1;
     if (dup) begin

@@ -254,6 +254,7 @@ package hfh_seq_pkg;
     logic                          run_drop;
     logic                          recovery_dup;
     logic                          other_holds;
+    logic                          start_late;
     logic                          packet_step;
     logic                          gap_counted;
     packet_action_e                action;

@@ -412,32 +412,25 @@ module tb_seq_judge #(
   endtask
 
   // Line B's copy of the first packet of a channel starts later with shorter messages and takes
-  // the lead at position 4. Line B's copies of positions 1 to 3 are duplicates of line A's run,
-  // and line B's run from position 4 closes first. It synchronizes the channel at position 1,
-  // the position of the packet's message 0, and opens the gap [1, 3], which line A's close
-  // fills. Line A's copies of positions 4 to 6 are duplicates.
+  // the lead at position 4. Both lines hold every position, line B's run closes first and
+  // synchronizes the channel at position 1, and line A's copies are duplicates at its close.
   task automatic case_lead_change();
     localparam int Ch = 41;
-    longint tag_a;
     longint tag_b;
     if (bench.skipped("lead change")) return;
     $display("case lead change inside a first packet");
     bench.own_channel[Ch] = 1'b1;
     enable(Ch, 0, RefAb, 40);
     bench.begin_phase();
-    tag_a = bench.next_tag;
     void'(send(0, 0, Ch, LineA, 1, 6, 40));
     tag_b = bench.next_tag;
     void'(send(3, 1, Ch, LineB, 1, 6, 24));
     expect_item(Ch, RefSession, 3, 1);
-    for (int k = 0; k < 3; k++) expect_item(Ch, RefMessage, LineA, 1 + k, k, tag_a + k);
-    for (int k = 3; k < 6; k++) expect_item(Ch, RefMessage, LineB, 1 + k, k, tag_b + k);
+    for (int k = 0; k < 6; k++) expect_item(Ch, RefMessage, LineB, 1 + k, k, tag_b + k);
     bench.run_phase();
 
     bench.own_counters[Ch][RefMessages] = 6;
-    bench.own_counters[Ch][RefDupA] = 3;
-    bench.own_counters[Ch][RefDupB] = 3;
-    bench.own_counters[Ch][RefGaps] = 1;
+    bench.own_counters[Ch][RefDupA] = 6;
   endtask
 
   // Packet sequencing, message 0 of packet 4 joins the drain list of packet 3, and the rest of
@@ -1019,6 +1012,218 @@ module tb_seq_judge #(
                  ));
   endtask
 
+  // Line A's packet 5 to 10 above H is cut after four messages, and line B's whole copy
+  // starts two cycles later. Both lines hold the positions, so line B's copies stand after
+  // line A's run is discarded, its close opens [3, 4], and line A's packet 3 to 4 drains them.
+  task automatic case_other_line_aborted();
+    localparam int Ch = 54;
+    longint tag_a;
+    longint tag_b;
+    longint tag_c;
+    if (bench.skipped("other line aborted")) return;
+    $display("case other line aborted");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 0, RefAb, 200);
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 2));
+    void'(send(2, 1, Ch, LineB, 1, 2));
+    expect_item(Ch, RefSession, 3, 1);
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineA, 1 + k, k, tag_a + k);
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 5, 6, 24, 4));
+    tag_b = bench.next_tag;
+    void'(send(2, 1, Ch, LineB, 5, 6));
+    bench.run_phase();
+    bench.begin_phase();
+    tag_c = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 3, 2));
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineA, 3 + k, k, tag_c + k);
+    for (int k = 0; k < 6; k++) expect_item(Ch, RefMessage, LineB, 5 + k, k, tag_b + k);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 10;
+    bench.own_counters[Ch][RefDupB] = 2;
+    bench.own_counters[Ch][RefGaps] = 1;
+  endtask
+
+  // Packet sequencing, the same with packet 3 above H: line B's copy of packet 3 is held whole
+  // beside line A's cut copy and stands after the abort.
+  task automatic case_other_line_aborted_packet();
+    localparam int Ch = 55;
+    longint tag_a;
+    longint tag_b;
+    longint tag_c;
+    if (bench.skipped("packet copy aborted")) return;
+    $display("case packet copy aborted on the other line");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 200);
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    void'(send(2, 1, Ch, LineB, 1, 1));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_a);
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 3, 6, 24, 4));
+    tag_b = bench.next_tag;
+    void'(send(2, 1, Ch, LineB, 3, 6));
+    bench.run_phase();
+    bench.begin_phase();
+    tag_c = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 2, 2));
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineA, 2, k, tag_c + k);
+    for (int k = 0; k < 6; k++) expect_item(Ch, RefMessage, LineB, 3, k, tag_b + k);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 9;
+    bench.own_counters[Ch][RefDupB] = 1;
+    bench.own_counters[Ch][RefGaps] = 1;
+  endtask
+
+  // The first packet of an unsynchronized channel, cut on line A after four messages and whole
+  // on line B four cycles later, synchronizes the channel from line B's copy, in packet and in
+  // message sequencing.
+  task automatic case_first_packet_aborted();
+    localparam int ChPacket = 56;
+    localparam int ChMessage = 57;
+    longint tag_b;
+    longint tag_m;
+    longint tag_a;
+    if (bench.skipped("first packet aborted")) return;
+    $display("case first packet aborted on the other line");
+    bench.own_channel[ChPacket]  = 1'b1;
+    bench.own_channel[ChMessage] = 1'b1;
+    enable(ChPacket, 2, RefAb, 200);
+    enable(ChMessage, 0, RefAb, 200);
+    bench.begin_phase();
+    void'(send(0, 0, ChPacket, LineA, 1, 7, 24, 4));
+    tag_b = bench.next_tag;
+    void'(send(4, 1, ChPacket, LineB, 1, 7));
+    expect_item(ChPacket, RefSession, 3, 1);
+    for (int k = 0; k < 7; k++) expect_item(ChPacket, RefMessage, LineB, 1, k, tag_b + k);
+    void'(send(60, 0, ChMessage, LineA, 1, 6, 24, 3));
+    tag_m = bench.next_tag;
+    void'(send(62, 1, ChMessage, LineB, 1, 6));
+    expect_item(ChMessage, RefSession, 3, 1);
+    for (int k = 0; k < 6; k++) expect_item(ChMessage, RefMessage, LineB, 1 + k, k, tag_m + k);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(send(0, 0, ChPacket, LineA, 2, 2));
+    void'(send(2, 1, ChPacket, LineB, 2, 2));
+    for (int k = 0; k < 2; k++) expect_item(ChPacket, RefMessage, LineA, 2, k, tag_a + k);
+    bench.run_phase();
+
+    bench.own_counters[ChPacket][RefMessages] = 9;
+    bench.own_counters[ChPacket][RefDupB] = 2;
+    bench.own_counters[ChMessage][RefMessages] = 6;
+  endtask
+
+  // Packet sequencing, a channel that starts in the middle of a packet: the messages of
+  // packet 1 from index 2 on start no run and are refused, and packet 2 synchronizes it.
+  task automatic case_first_packet_late_start();
+    localparam int Ch = 60;
+    longint tag_a;
+    if (bench.skipped("first packet late start")) return;
+    $display("case first packet late start");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 2, RefAb, 200);
+    bench.begin_phase();
+    void'(bench.add_indices(0, 0, Ch, LineA, SessionOne, 1, '{2, 3, 4}));
+    tag_a = bench.next_tag;
+    void'(send(40, 0, Ch, LineA, 2, 3));
+    expect_item(Ch, RefSession, 3, 2);
+    for (int k = 0; k < 3; k++) expect_item(Ch, RefMessage, LineA, 2, k, tag_a + k);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 3;
+    bench.own_counters[Ch][RefRefused]  = 3;
+  endtask
+
+  // The first packet of a new session id, cut on line A after three messages and whole on
+  // line B two cycles later. Line B's close starts the change, line A's next packet of the new
+  // id ends the hold, and the new session starts with line B's copy.
+  task automatic case_new_id_aborted();
+    localparam int Ch = 58;
+    localparam logic [SessionW-1:0] SessionTwo = 80'h3230_3030_3030_4E4F_4953;
+    longint tag_a;
+    longint tag_b;
+    longint tag_c;
+    if (bench.skipped("new id aborted")) return;
+    $display("case new id aborted on the other line");
+    bench.own_channel[Ch] = 1'b1;
+    enable(Ch, 0, RefAb, 200);
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 2));
+    void'(send(2, 1, Ch, LineB, 1, 2));
+    expect_item(Ch, RefSession, 3, 1);
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineA, 1 + k, k, tag_a + k);
+    bench.run_phase();
+    bench.begin_phase();
+    void'(bench.add_packet(0, 0, Ch, LineA, SessionTwo, 1, 6, 24, 3));
+    tag_b = bench.next_tag;
+    void'(bench.add_packet(2, 1, Ch, LineB, SessionTwo, 1, 6, 24));
+    bench.run_phase();
+    bench.begin_phase();
+    tag_c = bench.next_tag;
+    void'(bench.add_packet(0, 0, Ch, LineA, SessionTwo, 7, 2, 24));
+    bench.own_items[Ch].push_back('{RefSession, 3, 1, 0, 0, SessionTwo});
+    for (int k = 0; k < 6; k++) expect_item(Ch, RefMessage, LineB, 1 + k, k, tag_b + k);
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineA, 7 + k, k, tag_c + k);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 10;
+    bench.own_counters[Ch][RefDupB] = 2;
+  endtask
+
+  // A channel of four cells. Line A's packet 3 to 8 above H holds 3 to 6 and is refused for 7
+  // and 8. Line B's copy comes later, so its holds of 3 and 4 find the quota spent while line
+  // A's run holds those positions, and they are duplicates instead of refused. Its copies of 5
+  // and 6 lie below H once line A's run closed, and its copies of 7 and 8 are refused, because
+  // no run holds them. Line A's packets 2 and 7 to 8 then complete the channel.
+  task automatic case_quota_other_holds();
+    localparam int Ch = 59;
+    longint tag_s;
+    longint tag_a;
+    longint tag_c;
+    longint tag_d;
+    if (bench.skipped("quota other holds")) return;
+    $display("case quota refusal of a position the other line holds");
+    bench.own_channel[Ch] = 1'b1;
+    bench.commit(Ch, 1'b1, 0, RefAb, RefNone, 200, 0, 4, 0);
+    bench.begin_phase();
+    tag_s = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 1, 1));
+    expect_item(Ch, RefSession, 3, 1);
+    expect_item(Ch, RefMessage, LineA, 1, 0, tag_s);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_a = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 3, 6));
+    void'(send(10, 1, Ch, LineB, 3, 6));
+    bench.run_phase();
+    bench.begin_phase();
+    tag_c = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 2, 1));
+    expect_item(Ch, RefMessage, LineA, 2, 0, tag_c);
+    for (int k = 0; k < 4; k++) expect_item(Ch, RefMessage, LineA, 3 + k, k, tag_a + k);
+    bench.run_phase();
+    bench.begin_phase();
+    tag_d = bench.next_tag;
+    void'(send(0, 0, Ch, LineA, 7, 2));
+    for (int k = 0; k < 2; k++) expect_item(Ch, RefMessage, LineA, 7 + k, k, tag_d + k);
+    bench.run_phase();
+
+    bench.own_counters[Ch][RefMessages] = 8;
+    bench.own_counters[Ch][RefDupB] = 4;
+    bench.own_counters[Ch][RefRefused] = 4;
+    bench.own_counters[Ch][RefGaps] = 1;
+  endtask
+
   // random A/B feeds with skew, loss and different packet boundaries on both lines
   typedef struct {
     int at;
@@ -1163,6 +1368,12 @@ module tb_seq_judge #(
     case_abort_in_gap_no_slot();
     case_abort_under_head_gap();
     case_quota_in_packet();
+    case_other_line_aborted();
+    case_other_line_aborted_packet();
+    case_first_packet_aborted();
+    case_first_packet_late_start();
+    case_new_id_aborted();
+    case_quota_other_holds();
     bench.check_all();
 
     bench.beat_stall_percent = 10;
