@@ -468,17 +468,20 @@ packet after one of its provisional messages was refused by the buffer quota.
 
 Both lines can hold a position provisionally, so that the copy of one line
 stands when the other line's packet is aborted. A message of port 0 or port 1
-that would be provisional, and whose packet has no provisional message yet and
-no message refused by the buffer quota, asks for its cells and is held as
-above, also when the other port of its lane holds the same position. Where such
-a message would be refused, by the buffer quota, for want of a fifth gap, or as
-a packet-sequenced message above index 0 that continues no run (see `Packet
-sequencing`_), it is a duplicate instead when the other port holds an open
-provisional run of the same channel and session id that contains its position.
-In packet sequencing the run contains every message of its packet. The message
-is dropped and counted in DUP_A or DUP_B and not in REFUSED, takes no cells,
-and leaves its packet as it was, so the port's next message of the packet is
-judged by this rule again. Its position is left to the other port's run. When
+that would be provisional asks for its cells and is held as above, also when the
+other port of its lane holds an open provisional run of the same channel and
+session id that contains its position. In packet sequencing the run contains
+every message of its packet. Such a message is a second copy, and the buffer
+gives it cells only above the channel's reservation (see `Reorder buffer`_).
+Where a second copy whose packet has no provisional message yet and no message
+refused by the buffer quota would be refused, by the buffer quota, for want of a
+fifth gap, or as a packet-sequenced message above index 0 that continues no run
+(see `Packet sequencing`_), it is a duplicate instead. The message is dropped
+and counted in DUP_A or DUP_B and not in REFUSED, takes no cells, and leaves its
+packet as it was, so the port's next message of the packet is judged by this
+rule again. Its position is left to the other port's run. A second copy that
+continues provisional messages of its own packet and is refused by the buffer
+quota is refused with the rest of its packet, as any provisional message. When
 the other port's packet is aborted, the positions that its run held stay open
 like the rest of that packet, and the copies of them that this port holds
 stand. When the other port's packet closes without error first, the provisional
@@ -709,6 +712,13 @@ the committed count plus the growth of the channel's share,
 counts for later holds from the second cycle after its free, and a raised
 ``reserve_cells`` or ``cap_cells`` applies to holds from the second cycle after
 its commit event.
+
+A second copy (see `Provisional messages`_) takes cells only above the
+reservation. Its hold of *k* cells by a channel with use *u* is granted only
+while *u* + *k* is at most ``cap_cells`` and the committed count plus the growth
+of the channel's share is at most the total, as for a hold above the
+reservation. The reservation is thereby left to the copy that holds a position
+first, and with ``cap_cells`` 0 a second copy is never held.
 
 A lowered setting applies to holds at most ``CFG.num_channels`` + 1 cycles after
 its commit event (65 cycles in the full configuration), also for a channel that
