@@ -152,6 +152,7 @@ module hfh #(
   hfh_cell_free_t                     cell_free            [    NumLanes];
   logic                               quota_valid          [    NumLanes];
   hfh_quota_req_t                     quota                [    NumLanes];
+  logic                               quota_second         [    NumLanes];
   logic                               quota_grant          [    NumLanes];
 
   // delivery outputs
@@ -341,6 +342,7 @@ module hfh #(
         .drain_ready_o        (drain_ready),
         .quota_valid_o        (quota_valid[l]),
         .quota_o              (quota[l]),
+        .quota_second_o       (quota_second[l]),
         .quota_grant_i        (quota_grant[l]),
         .recov_event_valid_o  (recov_event_valid[l]),
         .recov_event_o        (recov_event[l]),
@@ -421,6 +423,7 @@ module hfh #(
       .cell_free_i       (cell_free),
       .quota_valid_i     (quota_valid),
       .quota_i           (quota),
+      .quota_second_i    (quota_second),
       .quota_grant_o     (quota_grant),
       .channel_cfg_i     (channel_cfg),
       .committed_cells_o (committed_cells),

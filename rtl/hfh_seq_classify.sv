@@ -26,6 +26,7 @@ module hfh_seq_classify
     input  logic                                      quota_grant_i,
     output logic                                      quota_valid_o,
     output hfh_pkg::hfh_quota_req_t                   quota_o,
+    output logic                                      quota_second_o,
     output hfh_seq_pkg::chan_state_t                  state_o,
     output hfh_seq_pkg::run_t                         run_o,
     output logic                                      run_write_o,
@@ -213,7 +214,8 @@ module hfh_seq_classify
       .piece_i       (piece),
       .judge_o       (judged),
       .quota_valid_o (quota_valid_o),
-      .quota_o       (quota_o)
+      .quota_o       (quota_o),
+      .quota_second_o(quota_second_o)
   );
 
   // events that are no message: follow-ups, hfh_gap events, commits, line health, hfh_recov

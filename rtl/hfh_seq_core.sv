@@ -21,6 +21,7 @@ module hfh_seq_core
     // stage C
     output logic quota_valid_o,
     output hfh_pkg::hfh_quota_req_t quota_o,
+    output logic quota_second_o,
     input logic quota_grant_i,
     output logic reinject_valid_o,
     output hfh_seq_pkg::event_t reinject_o,
@@ -247,6 +248,7 @@ module hfh_seq_core
       .quota_grant_i   (quota_grant_i),
       .quota_valid_o   (quota_valid_o),
       .quota_o         (quota_o),
+      .quota_second_o  (quota_second_o),
       .state_o         (next_state),
       .run_o           (next_run),
       .run_write_o     (run_write),

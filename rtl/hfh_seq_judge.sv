@@ -25,7 +25,8 @@ module hfh_seq_judge
     input  hfh_seq_pkg::piece_t                      piece_i,
     output hfh_seq_pkg::judge_t                      judge_o,
     output logic                                     quota_valid_o,
-    output hfh_pkg::hfh_quota_req_t                  quota_o
+    output hfh_pkg::hfh_quota_req_t                  quota_o,
+    output logic                                     quota_second_o
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -51,6 +52,7 @@ module hfh_seq_judge
   logic                           run_follows;
   logic                           run_drop;
   logic                           recovery_dup;
+  logic                           other_contains;
   logic                           other_holds;
   logic                           start_late;
   packet_action_e                 packet_action;
@@ -120,7 +122,7 @@ module hfh_seq_judge
   // A port's message that would open a run or be held at the tail, and is refused, is a duplicate
   // instead while the other port's open run holds its position. The refusal follows the grant, so
   // this compare stays off the quota request and only picks DUP over REFUSED after the grant.
-  assign other_holds = is_port && !run_active && message.kind == KIND_MESSAGE
+  assign other_contains = is_port && message.kind == KIND_MESSAGE && !other_run_i.gap
       && other_run_i.channel == event_i.channel && other_run_i.session == message.session
       && run_holds(
       other_run_i.open,
@@ -129,7 +131,9 @@ module hfh_seq_judge
       message.position,
       mask_i,
       packet_mode_i
-  ) && (!st.synced || fresh_id || (message.session == st.session && region == REGION_ABOVE));
+  );
+  assign other_holds = other_contains && !run_active
+      && (!st.synced || fresh_id || (message.session == st.session && region == REGION_ABOVE));
 
   // a packet-sequenced first packet starts no run above index 0
   assign start_late = packet_mode_i && message.index != '0;
@@ -207,15 +211,21 @@ module hfh_seq_judge
   end
 
   // The quota request is decided apart from the grant, so that the request does not depend
-  // on the answer of hfh_buf in the same cycle.
+  // on the answer of hfh_buf in the same cycle. A provisional hold whose position the other
+  // port's run contains is a second copy, which hfh_buf grants only within the cap. The compare
+  // with that run runs beside each branch and gates the flag last.
   always_comb begin
+    logic provisional;
     hold_wanted = 1'b0;
+    provisional = 1'b0;
     if (valid_i && event_i.kind == EV_MESSAGE && settings_i.enable && line_used
         && !message.aborted && message.kind == KIND_MESSAGE) begin
       if (run_continues) begin
         hold_wanted = !run_i.refusing && run_i.count < RunCountW'(ProvisionalDepth) && run_next;
+        provisional = !run_i.gap;
       end else if (!st.synced || fresh_id) begin
         hold_wanted = message.line != LINE_R && !start_late;
+        provisional = 1'b1;
       end else if (message.session != st.session) begin
         hold_wanted = 1'b0;
       end else if (recovery_dup) begin
@@ -227,8 +237,10 @@ module hfh_seq_judge
           PACKET_RUN: hold_wanted = 1'b1;
           default: hold_wanted = 1'b0;
         endcase
+        provisional = region == REGION_ABOVE;
       end
     end
+    quota_second_o  = hold_wanted && provisional && other_contains;
     quota_valid_o   = hold_wanted || (valid_i && event_i.kind == EV_COMMIT);
     quota_o         = '0;
     quota_o.op      = (event_i.kind == EV_COMMIT) ? QUOTA_COMMIT : QUOTA_HOLD;
@@ -265,6 +277,10 @@ module hfh_seq_judge
   close_has_run_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i && event_i.kind == EV_CLOSE |-> run_i.count != '0 || run_i.heartbeat);
+
+  second_copy_is_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      quota_second_o |-> quota_valid_o && quota_o.op == QUOTA_HOLD);
 `endif
 
 endmodule

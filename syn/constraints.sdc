@@ -77,7 +77,7 @@ set ready_times {
     recov_cmd_valid_i 300 recov_cmd_ready_o 2000
     gap_event_valid_i 300 gap_event_ready_o 2000
     drain_valid_i 300 drain_flit_i 300
-    quota_o 400 quota_valid_o 1650 quota_grant_i 2325
+    quota_o 400 quota_valid_o 1650 quota_second_o 1650 quota_grant_i 2325
     hold_valid_o 600 gap_cmd_valid_o 600 gap_cmd_o 600 gap_cmd_ready_i 1000
   }
   hfh_gap {
@@ -89,7 +89,7 @@ set ready_times {
     cell_read_valid_o 1100 cell_read_cell_o 1100 cell_read_ready_i 1500
   }
   hfh_buf {
-    quota_i 400 quota_valid_i 1650 quota_grant_o 2325
+    quota_i 400 quota_valid_i 1650 quota_second_i 1650 quota_grant_o 2325
     cell_write_valid_i 300 cell_write_i 1000 link_write_valid_i 1000 link_write_i 1000
     cell_write_cell_o 1900 cell_link_o 800
     cell_read_valid_i 1100 cell_read_cell_i 1100 cell_read_ready_o 1500

@@ -16,6 +16,7 @@ module hfh_buf_formal
     input hfh_cell_free_t               cell_free_i       [2],
     input logic                         quota_valid_i     [2],
     input hfh_quota_req_t               quota_i           [2],
+    input logic                         quota_second_i    [2],
     input hfh_channel_cfg_t             channel_cfg_i     [2]
 );
 
@@ -70,6 +71,7 @@ module hfh_buf_formal
       .cell_free_i       (cell_free_i),
       .quota_valid_i     (quota_valid_i),
       .quota_i           (quota_i),
+      .quota_second_i    (quota_second_i),
       .quota_grant_o     (quota_grant),
       .channel_cfg_i     (channel_cfg_i),
       .committed_cells_o (committed_cells),

@@ -78,6 +78,7 @@ module hfh_buf_link_formal
       .cell_free_i       (no_free),
       .quota_valid_i     (no_valid),
       .quota_i           (no_quota),
+      .quota_second_i    (no_valid),
       .quota_grant_o     (quota_grant),
       .channel_cfg_i     (no_channel_cfg),
       .committed_cells_o (committed_cells),

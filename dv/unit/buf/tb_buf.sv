@@ -32,6 +32,7 @@ module tb_buf;
   hfh_cell_free_t               cell_free       [   NumLanes];
   logic                         quota_valid     [   NumLanes];
   hfh_quota_req_t               quota           [   NumLanes];
+  logic                         quota_second    [   NumLanes];
   logic                         quota_grant     [   NumLanes];
   hfh_channel_cfg_t             channel_cfg     [NumChannels];
   logic             [  CellW:0] committed_cells;
@@ -57,6 +58,7 @@ module tb_buf;
       .cell_free_i       (cell_free),
       .quota_valid_i     (quota_valid),
       .quota_i           (quota),
+      .quota_second_i    (quota_second),
       .quota_grant_o     (quota_grant),
       .channel_cfg_i     (channel_cfg),
       .committed_cells_o (committed_cells),
@@ -174,6 +176,7 @@ module tb_buf;
 
   // stimulus knobs
   int hold_percent = 40;
+  int second_percent = 25;
   int commit_percent = 3;
   int shadow_percent = 2;
   int write_percent = 90;
@@ -192,10 +195,13 @@ module tb_buf;
   int force_channel[NumLanes];
   int force_cells[NumLanes];
   bit force_commit[NumLanes];
+  bit force_second[NumLanes];
 
   // what the random traffic reached
   int grants = 0;
   int refused_cap = 0;
+  int refused_second = 0;
+  int second_grants = 0;
   int refused_total = 0;
   int refused_supply = 0;
   int idle_grants = 0;
@@ -238,6 +244,7 @@ module tb_buf;
       cell_free[l] = '0;
       quota_valid[l] = 1'b0;
       quota[l] = '0;
+      quota_second[l] = 1'b0;
     end
   endfunction
 
@@ -273,6 +280,7 @@ module tb_buf;
       read_held[l] = 0;
       read_wait[l] = 0;
       force_channel[l] = -1;
+      force_second[l] = 0;
       for (int k = 0; k < NumChains; k++) begin
         chains[l][k].delete();
         chain_holds[l][k] = 0;
@@ -396,6 +404,7 @@ module tb_buf;
   task automatic step();
     bit hold_asked[NumLanes];
     bit commit_asked[NumLanes];
+    bit second_asked[NumLanes];
     int asked_channel[NumLanes];
     int asked_cells[NumLanes];
     int new_reserve[NumLanes];
@@ -441,12 +450,14 @@ module tb_buf;
     for (int l = 0; l < NumLanes; l++) begin
       hold_asked[l]   = 0;
       commit_asked[l] = 0;
+      second_asked[l] = 0;
       if (force_channel[l] >= 0) begin
         asked_channel[l] = force_channel[l];
         if (force_commit[l]) commit_asked[l] = 1;
         else begin
-          hold_asked[l]  = 1;
-          asked_cells[l] = force_cells[l];
+          hold_asked[l]   = 1;
+          asked_cells[l]  = force_cells[l];
+          second_asked[l] = force_second[l];
         end
       end else if (commits_on && $urandom_range(0, 99) < commit_percent) begin
         asked_channel[l] = random_channel(l);
@@ -460,12 +471,14 @@ module tb_buf;
         hold_asked[l] = 1;
         asked_cells[l] = $urandom_range(0, 15) == 0 ? $urandom_range(1, 24) :
             $urandom_range(1, largest_hold);
+        second_asked[l] = $urandom_range(0, 99) < second_percent;
       end
       if (hold_asked[l] || commit_asked[l]) begin
         quota_valid[l] = 1'b1;
         quota[l].channel = ChannelW'(asked_channel[l]);
         quota[l].op = commit_asked[l] ? QUOTA_COMMIT : QUOTA_HOLD;
         quota[l].cells = hold_asked[l] ? (CellW + 1)'(asked_cells[l]) : '0;
+        quota_second[l] = second_asked[l];
       end
     end
 
@@ -582,12 +595,18 @@ module tb_buf;
         int reserve_room = larger(reserve_now[c] - use_count[c], 0);
         int cap_room = reserve_now[c] + cap_now[c] - use_count[c];
         int pool = NumCells - committed;
+        // a second copy takes cells only above the reservation, so u + n must fit in the cap
+        int second_room = larger(cap_now[c] - use_count[c], 0);
         if (pending_request[l].valid && !pending_request[l].commit &&
             pending_request[l].channel == c) begin
           reserve_room = larger(reserve_room - pending_request[l].cells, 0);
           cap_room -= pending_request[l].cells;
+          second_room = larger(second_room - pending_request[l].cells, 0);
         end
-        if (n > cap_room) refused_cap++;
+        if (second_asked[l] && n > second_room) begin
+          refused_cap++;
+          if (n <= cap_room) refused_second++;
+        end else if (!second_asked[l] && n > cap_room) refused_cap++;
         else if (n <= reserve_room) count_ok[l] = 1;
         else if (n + pending_charges() + lower_cells <= reserve_room + pool) count_ok[l] = 1;
         else refused_total++;
@@ -617,9 +636,10 @@ module tb_buf;
         expect_grant[l] = granted[l];
         if (quota_grant[l] !== granted[l])
           fail($sformatf(
-               "lane %0d hold of %0d cells for channel %0d: grant %b, model %b (use %0d, reserve %0d, cap %0d, committed %0d, charges %0d, supply %0d, granted last cycle %0d, idle %b%b)",
+               "lane %0d hold of %0d cells (second copy %b) for channel %0d: grant %b, model %b (use %0d, reserve %0d, cap %0d, committed %0d, charges %0d, supply %0d, granted last cycle %0d, idle %b%b)",
                l,
                asked_cells[l],
+               second_asked[l],
                c,
                quota_grant[l],
                granted[l],
@@ -757,6 +777,7 @@ module tb_buf;
         holds[l].push_back('{channel: asked_channel[l], left: asked_cells[l], chain: chain});
         chain_holds[l][chain]++;
         grants++;
+        if (second_asked[l]) second_grants++;
       end
     end
     for (int l = 0; l < NumLanes; l++) begin
@@ -1017,6 +1038,80 @@ module tb_buf;
     reads_on = reads_were_on;
   endtask
 
+  // one forced hold, answered as expected
+  task automatic ask(input int lane, input int channel, input int cells, input bit second,
+                     input bit expected);
+    force_channel[lane] = channel;
+    force_commit[lane]  = 0;
+    force_cells[lane]   = cells;
+    force_second[lane]  = second;
+    step();
+    force_channel[lane] = -1;
+    force_second[lane]  = 0;
+    if (expect_grant[lane] != int'(expected))
+      fail($sformatf(
+           "channel %0d hold of %0d cells (second copy %b) at use %0d: grant %0d, expected %b",
+           channel,
+           cells,
+           second,
+           use_count[channel],
+           expect_grant[lane],
+           expected
+           ));
+  endtask
+
+  // A second copy takes cells only above the reservation (interface specification, Reorder
+  // buffer). With a reserve of 16 and a cap of 4 it is granted while the use stays within 4, and
+  // the first copies still get the whole reservation and the cap. With a cap of 0 a second copy
+  // is never granted.
+  task automatic second_copy(input int channel, input int other);
+    int lane = channel % NumLanes;
+    int other_lane = other % NumLanes;
+    bit holds_were_on = holds_on;
+    bit reads_were_on = reads_on;
+    holds_on = 0;
+    reads_on = 0;
+    channel_cfg[channel].reserve_cells = 16;
+    channel_cfg[channel].cap_cells = 4;
+    channel_cfg[other].reserve_cells = 8;
+    channel_cfg[other].cap_cells = 0;
+    force_channel[lane] = channel;
+    force_commit[lane] = 1;
+    force_channel[other_lane] = other;
+    force_commit[other_lane] = 1;
+    step();
+    force_channel[lane] = -1;
+    force_channel[other_lane] = -1;
+    repeat (NumChannels + 2) step();
+    if (cap_now[channel] != 4 || reserve_now[other] != 8 || cap_now[other] != 0)
+      fail("second copy case settings were not taken");
+
+    // the rooms that a hold of the previous cycle left, then the rooms in flops
+    ask(lane, channel, 3, 1, 1);
+    ask(lane, channel, 2, 1, 0);
+    ask(lane, channel, 1, 1, 1);
+    ask(lane, channel, 1, 1, 0);
+    repeat (2) step();
+    ask(lane, channel, 1, 1, 0);
+    ask(lane, channel, 12, 0, 1);
+    ask(lane, channel, 1, 1, 0);
+    repeat (2) step();
+    ask(lane, channel, 4, 0, 1);
+    ask(lane, channel, 1, 0, 0);
+    if (use_count[channel] != 20) fail("second copy case left the wrong use");
+
+    // cap 0
+    ask(other_lane, other, 1, 1, 0);
+    repeat (2) step();
+    ask(other_lane, other, 1, 1, 0);
+    ask(other_lane, other, 8, 0, 1);
+    ask(other_lane, other, 1, 1, 0);
+    repeat (2) step();
+    ask(other_lane, other, 1, 0, 0);
+    holds_on = holds_were_on;
+    reads_on = reads_were_on;
+  endtask
+
   task automatic reset_block(input int hold_cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -1064,6 +1159,11 @@ module tb_buf;
     // a lowered setting of a channel that asks at every cycle
     commit_all(0, NumCells);
     lower_while_busy(7);
+    drain_all();
+
+    // second copies within the cap alone
+    commit_all(0, NumCells);
+    second_copy(4, 9);
     drain_all();
 
     // both lanes writing and reading every cycle
@@ -1190,13 +1290,16 @@ module tb_buf;
     $display(
         "random: %0d grants, %0d refused at reserve plus cap, %0d refused at the total, %0d refused for bank supply, %0d granted with the other lane idle",
         grants, refused_cap, refused_total, refused_supply, idle_grants);
+    $display("random: %0d second copies granted, %0d refused at the cap within reserve plus cap",
+             second_grants, refused_second);
     $display("random: %0d clipped raises, %0d lowered settings followed the use, %0d shadow writes",
              raises_clipped, lowered_followed, shadow_only);
     $display(
         "random: %0d bank conflicts, %0d read holdoffs, %0d links and %0d cells checked, longest read wait %0d cycles",
         bank_conflicts, read_holdoffs, link_checks, data_checks, longest_wait);
     if (refused_cap == 0 || refused_total == 0 || raises_clipped == 0 || lowered_followed == 0 ||
-        bank_conflicts == 0 || read_holdoffs == 0 || joins == 0 || shadow_only == 0)
+        bank_conflicts == 0 || read_holdoffs == 0 || joins == 0 || shadow_only == 0 ||
+        second_grants == 0 || refused_second == 0)
       fail("random traffic missed a quota, bank or link case");
 
     // both lanes at full rate again, with lane 1 reading lane 0's bank whenever it can

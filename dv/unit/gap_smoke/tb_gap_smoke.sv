@@ -121,6 +121,7 @@ module tb_gap_smoke;
       .cell_free_i       (cell_free),
       .quota_valid_i     (quota_valid),
       .quota_i           (quota),
+      .quota_second_i    ('{default: 1'b0}),
       .quota_grant_o     (quota_grant),
       .channel_cfg_i     (channel_cfg),
       .committed_cells_o (committed_cells),

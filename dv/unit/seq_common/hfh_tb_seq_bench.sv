@@ -70,6 +70,7 @@ module hfh_tb_seq_bench
   logic drain_ready;
   hfh_quota_req_t quota;
   logic quota_valid;
+  logic quota_second;
   logic quota_grant;
   hfh_recov_event_t recov_event;
   logic recov_event_valid;
@@ -121,6 +122,7 @@ module hfh_tb_seq_bench
       .drain_ready_o        (drain_ready),
       .quota_o              (quota),
       .quota_valid_o        (quota_valid),
+      .quota_second_o       (quota_second),
       .quota_grant_i        (quota_grant),
       .recov_event_o        (recov_event),
       .recov_event_valid_o  (recov_event_valid),
@@ -150,6 +152,7 @@ module hfh_tb_seq_bench
       .drain_ready_i      (drain_ready),
       .quota_valid_i      (quota_valid),
       .quota_i            (quota),
+      .quota_second_i     (quota_second),
       .quota_grant_o      (quota_grant),
       .channel_cfg_i      (channel_cfg),
       .profile_i          (profile),
@@ -532,11 +535,12 @@ module hfh_tb_seq_bench
         $display("%0d drain %s", cycle, describe_item(drain_flit.item));
       if (quota_valid)
         $display(
-            "%0d quota op %0d ch %0d cells %0d grant %0d",
+            "%0d quota op %0d ch %0d cells %0d second %0d grant %0d",
             cycle,
             quota.op,
             quota.channel,
             quota.cells,
+            quota_second,
             quota_grant
         );
       for (int k = 0; k < SeqStatPorts; k++)

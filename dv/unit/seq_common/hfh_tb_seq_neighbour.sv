@@ -20,6 +20,7 @@ module hfh_tb_seq_neighbour
     input  logic             drain_ready_i,
     input  logic             quota_valid_i,
     input  hfh_quota_req_t   quota_i,
+    input  logic             quota_second_i,
     output logic             quota_grant_o,
     input  hfh_channel_cfg_t channel_cfg_i      [CFG.num_channels],
     input  hfh_profile_t     profile_i          [CFG.num_profiles],
@@ -153,12 +154,12 @@ module hfh_tb_seq_neighbour
     used_cells[h.channel] -= h.cells;
   endfunction
 
-  // quota, answered in the same cycle
+  // quota, answered in the same cycle, a second copy within the cap alone
   always_comb begin
     quota_grant_o = 1'b0;
     if (quota_valid_i && quota_i.op == QUOTA_HOLD)
       quota_grant_o = used_cells[quota_i.channel] + int'(quota_i.cells)
-          <= reserve_cells[quota_i.channel] + cap_cells[quota_i.channel];
+          <= (quota_second_i ? 0 : reserve_cells[quota_i.channel]) + cap_cells[quota_i.channel];
   end
 
   // drain lists
