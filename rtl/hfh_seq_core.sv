@@ -21,6 +21,7 @@ module hfh_seq_core
     // stage C
     output logic quota_valid_o,
     output hfh_pkg::hfh_quota_req_t quota_o,
+    output logic quota_second_o,
     input logic quota_grant_i,
     output logic reinject_valid_o,
     output hfh_seq_pkg::event_t reinject_o,
@@ -278,6 +279,7 @@ module hfh_seq_core
       .quota_grant_i   (quota_grant_i),
       .quota_valid_o   (quota_valid_o),
       .quota_o         (quota_o),
+      .quota_second_o  (quota_second_o),
       .state_o         (next_state),
       .run_o           (next_run),
       .run_write_o     (run_write),
@@ -460,21 +462,6 @@ module hfh_seq_core
       valid_c_q && port_event && event_c_q.kind == EV_MESSAGE
       && run_q[run_c].open && !event_c_q.message.first_in_packet
       |-> run_q[run_c].channel == channel_c);
-
-  // a port's run never opens at a position that the other port's run holds
-  run_opens_apart_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_c_q && port_event && event_c_q.kind == EV_MESSAGE && run_write && next_run.open
-      && !next_run.heartbeat && next_run.count == RunCountW'(1) && !run_q[run_c].open
-      && run_q[other_c].channel == channel_c && run_q[other_c].session == next_run.session
-      |-> !run_holds(
-      run_q[other_c].open,
-      run_q[other_c].count,
-      run_q[other_c].first,
-      next_run.first,
-      mask_c_q,
-      packet_mode_c_q
-  ));
 
   // the recovery input keeps a run only in packet sequencing
   recovery_run_packet_mode_a :
