@@ -937,22 +937,23 @@ static void provisional(seq_channel *c, seq_run *run, seq_msg *m) {
       refuse(c, m);
       return;
     }
-    if (!quota_take(c, m)) {
+    /* the rest of the packet is refused, and in packet sequencing what it held so far too */
+    if (!m->cells && !quota_take(c, m)) {
       refuse(c, m);
       if (packet_mode(c)) {
         c->counters[HFH_REF_SEQ_REFUSED] += run->msgs.n;
         run_discard(c, run);
-        run->refused = 1;
       }
+      run->refused = 1;
       return;
     }
   }
   list_push(&run->msgs, m);
 }
 
-/* A port's message that would be provisional, while its own packet has no provisional or refused
-   message, is a duplicate when the other port of its lane has an open run of the channel and
-   session that contains its position. */
+/* A port's message that would be provisional, and whose packet has no provisional message and no
+   quota refusal yet, is a duplicate instead of a refusal when the other port of its lane has an open
+   run of the channel and session that contains its position. */
 static int held_by_other_run(const seq_channel *c, const seq_run *run, const seq_msg *m) {
   const seq_run *other;
   const seq_msg *first;
@@ -969,10 +970,46 @@ static int held_by_other_run(const seq_channel *c, const seq_run *run, const seq
   return ((m->position - first->position) & mask_of(c)) < (uint64_t)other->msgs.n;
 }
 
-static void provisional_unless_held(seq_channel *c, seq_run *run, seq_msg *m) {
-  if (held_by_other_run(c, run, m)) {
-    count_duplicate(c, m);
+static void refuse_unless_held(seq_channel *c, seq_run *run, seq_msg *m) {
+  if (held_by_other_run(c, run, m)) count_duplicate(c, m);
+  else refuse(c, m);
+}
+
+/* a position above H that would need a fifth gap when its message is judged */
+static int gap_slot_missing(const seq_channel *c, uint64_t position) {
+  uint64_t base = open_base(c);
+  if (rel(c, position) <= rel(c, base)) return 0;
+  if (c->gap_count > 0) {
+    const seq_gap *tail = &c->gaps[c->gap_count - 1];
+    if (((tail->last + 1) & mask_of(c)) == c->high && tail->state != HFH_REF_SEQ_GAP_LOST) return 0;
+  }
+  return c->gap_count == SEQ_GAPS;
+}
+
+/* Both lines hold a position provisionally. Only the refusals of a message that starts no run of
+   its own port are compared with the other port's run: the index rule of packet sequencing, the
+   quota, and a fifth gap for a packet that closes with it. */
+static void provisional_unless_held(seq_channel *c, seq_run *run, seq_msg *m, int above_high) {
+  int channel = (int)(c - seq_channels);
+  int starts = !(run->open && run->channel == channel && (run->msgs.n > 0 || run->refused));
+  if (!starts || m->kind != HFH_REF_SEQ_MESSAGE) {
+    provisional(c, run, m);
     return;
+  }
+  if (packet_mode(c) && m->index > 0) {
+    refuse_unless_held(c, run, m);
+    return;
+  }
+  if (held_by_other_run(c, run, m)) {
+    if (!quota_take(c, m)) {
+      count_duplicate(c, m);
+      return;
+    }
+    if (above_high && m->last && gap_slot_missing(c, m->position & mask_of(c))) {
+      quota_free(c, m);
+      count_duplicate(c, m);
+      return;
+    }
   }
   provisional(c, run, m);
 }
@@ -1002,13 +1039,7 @@ static void judge_live(seq_channel *c, seq_run *run, seq_msg *m) {
   if (m->line != HFH_REF_SEQ_LINE_R && rel(c, position) != 0 &&
       !below_expected(c, position, index) && !below_high(c, position) &&
       gap_of(c, position) < 0) {
-    /* a packet above H is provisional from its message 0 on its own port */
-    if (packet_mode(c) && m->index > 0 && !held_by_other_run(c, run, m) &&
-        !(run->open && run->channel == (int)(c - seq_channels) && run->msgs.n > 0)) {
-      refuse(c, m);
-      return;
-    }
-    provisional_unless_held(c, run, m);
+    provisional_unless_held(c, run, m, 1);
     return;
   }
 
@@ -1334,7 +1365,7 @@ static void judge_descriptor(seq_channel *c, int channel, seq_run *run, seq_msg 
     else if (kind == HFH_REF_SEQ_MESSAGE)
       c->counters[HFH_REF_SEQ_STALE]++;
   } else if (!c->synced) {
-    provisional_unless_held(c, run, &m);
+    provisional_unless_held(c, run, &m, 0);
   } else if (same_session(&c->current, &m)) {
     if (kind == HFH_REF_SEQ_HEARTBEAT) judge_heartbeat(c, &m);
     else judge_live(c, run, &m);
@@ -1345,7 +1376,7 @@ static void judge_descriptor(seq_channel *c, int channel, seq_run *run, seq_msg 
   } else if (c->hold && !same_session(&c->pending, &m)) {
     count_stale(c, &m);
   } else {
-    provisional_unless_held(c, run, &m);
+    provisional_unless_held(c, run, &m, 0);
   }
 
   if (last || kind == HFH_REF_SEQ_HEARTBEAT) {
