@@ -327,16 +327,15 @@ static long long committed_cells(void) {
   return total;
 }
 
-static int quota_take(seq_channel *c, seq_msg *m) {
+/* a second copy gets cells only within the cap, so the reservation stays with the first copy */
+static int quota_take(seq_channel *c, seq_msg *m, int second) {
   int cells = cells_of(m->length);
   long long used = c->cells;
   long long floor = used > c->reserve ? used : c->reserve;
-  int grant = 0;
-  if (used + cells <= c->reserve) grant = 1;
-  else if (used + cells <= (long long)c->reserve + c->cap &&
-           committed_cells() + (used + cells - floor) <= seq_total_cells)
-    grant = 1;
-  if (!grant) return 0;
+  long long limit = second ? (long long)c->cap : (long long)c->reserve + c->cap;
+  if (used + cells > limit) return 0;
+  if (used + cells > c->reserve && committed_cells() + (used + cells - floor) > seq_total_cells)
+    return 0;
   c->cells += cells;
   m->cells = cells;
   return 1;
@@ -652,7 +651,7 @@ static void hold_packet_in_gap(seq_channel *c, seq_msg *m, int g) {
     refuse(c, m);
     return;
   }
-  if (!m->cells && !quota_take(c, m)) {
+  if (!m->cells && !quota_take(c, m, 0)) {
     refuse(c, m);
     if (tracked && seq_packets[m->port].held_from >= 0) {
       refuse_held(c, position, seq_packets[m->port].held_from);
@@ -682,7 +681,7 @@ static void hold_in_gap(seq_channel *c, seq_msg *m, int g) {
     hold_packet_in_gap(c, m, g);
     return;
   }
-  if (!m->cells && !quota_take(c, m)) {
+  if (!m->cells && !quota_take(c, m, 0)) {
     refuse(c, m);
     return;
   }
@@ -728,7 +727,7 @@ static void judge_closed(seq_channel *c, seq_msg *m) {
     seq_node *before = index ? held_find(c, position, index - 1) : NULL;
     if (packet_mode(c) && before && !before->msg.last && !held_find(c, position, index) &&
         (m->line != HFH_REF_SEQ_LINE_R || seq_closing_recovery)) {
-      if (!m->cells && !quota_take(c, m)) {
+      if (!m->cells && !quota_take(c, m, 0)) {
         refuse(c, m);
         return;
       }
@@ -751,7 +750,7 @@ static void judge_closed(seq_channel *c, seq_msg *m) {
     return;
   }
   /* at or above H */
-  if (!m->cells && !quota_take(c, m)) {
+  if (!m->cells && !quota_take(c, m, 0)) {
     refuse(c, m);
     return;
   }
@@ -926,6 +925,23 @@ static void run_discard(seq_channel *c, seq_run *run) {
   list_clear(&run->msgs);
 }
 
+/* The other port of the lane has an open run of the channel and session that contains the
+   position of this port's message, which is then a second copy when it would be provisional. */
+static int other_run_holds(const seq_channel *c, const seq_msg *m) {
+  const seq_run *other;
+  const seq_msg *first;
+  int channel = (int)(c - seq_channels);
+  if (m->kind != HFH_REF_SEQ_MESSAGE || m->port >= HFH_REF_RECOVERY_PORT) return 0;
+  if (m->line != HFH_REF_SEQ_LINE_A && m->line != HFH_REF_SEQ_LINE_B) return 0;
+  other = &seq_runs[m->port ^ 1];
+  if (!other->open || other->channel != channel || other->msgs.n == 0) return 0;
+  if (!same_session(&other->session, m)) return 0;
+  first = &other->msgs.v[0];
+  if (first->kind != HFH_REF_SEQ_MESSAGE) return 0;
+  if (packet_mode(c)) return m->position == first->position;
+  return ((m->position - first->position) & mask_of(c)) < (uint64_t)other->msgs.n;
+}
+
 /* hold a message in its port's provisional run */
 static void provisional(seq_channel *c, seq_run *run, seq_msg *m) {
   if (run->refused) {
@@ -938,7 +954,7 @@ static void provisional(seq_channel *c, seq_run *run, seq_msg *m) {
       return;
     }
     /* the rest of the packet is refused, and in packet sequencing what it held so far too */
-    if (!m->cells && !quota_take(c, m)) {
+    if (!m->cells && !quota_take(c, m, other_run_holds(c, m))) {
       refuse(c, m);
       if (packet_mode(c)) {
         c->counters[HFH_REF_SEQ_REFUSED] += run->msgs.n;
@@ -951,23 +967,12 @@ static void provisional(seq_channel *c, seq_run *run, seq_msg *m) {
   list_push(&run->msgs, m);
 }
 
-/* A port's message that would be provisional, and whose packet has no provisional message and no
-   quota refusal yet, is a duplicate instead of a refusal when the other port of its lane has an open
-   run of the channel and session that contains its position. */
+/* a second copy whose packet has no provisional message and no quota refusal yet is a duplicate
+   where it would be refused */
 static int held_by_other_run(const seq_channel *c, const seq_run *run, const seq_msg *m) {
-  const seq_run *other;
-  const seq_msg *first;
   int channel = (int)(c - seq_channels);
-  if (m->kind != HFH_REF_SEQ_MESSAGE || m->port >= HFH_REF_RECOVERY_PORT) return 0;
-  if (m->line != HFH_REF_SEQ_LINE_A && m->line != HFH_REF_SEQ_LINE_B) return 0;
   if (run->open && run->channel == channel && (run->msgs.n > 0 || run->refused)) return 0;
-  other = &seq_runs[m->port ^ 1];
-  if (!other->open || other->channel != channel || other->msgs.n == 0) return 0;
-  if (!same_session(&other->session, m)) return 0;
-  first = &other->msgs.v[0];
-  if (first->kind != HFH_REF_SEQ_MESSAGE) return 0;
-  if (packet_mode(c)) return m->position == first->position;
-  return ((m->position - first->position) & mask_of(c)) < (uint64_t)other->msgs.n;
+  return other_run_holds(c, m);
 }
 
 static void refuse_unless_held(seq_channel *c, seq_run *run, seq_msg *m) {
@@ -1001,7 +1006,7 @@ static void provisional_unless_held(seq_channel *c, seq_run *run, seq_msg *m, in
     return;
   }
   if (held_by_other_run(c, run, m)) {
-    if (!quota_take(c, m)) {
+    if (!quota_take(c, m, 1)) {
       count_duplicate(c, m);
       return;
     }
