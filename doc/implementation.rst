@@ -239,16 +239,16 @@ Unit           Run                             Cells      Area um2   WC setup ps
 hfh (pnr)      make synth-unit UNIT=hfh        1,794,217  426,062    -150,152     unbuffered reset and input
                SYNTH_FILELIST=rtl/hfh_pnr.f                                       nets before placement, 82 min
 hfh_regs       make synth-unit (full)          188,775               +650
-hfh_ring       make synth-unit (pnr)                                 +208
+hfh_seq        make synth-unit (pnr)           217,170               -2,227       the quota request to quota_valid_o
+hfh_buf        make synth-unit (pnr)                                 -2,339       the quota answer
 hfh_sched      make pnr-unit                   19,293     2,221      +131         WC hold +27, BC setup +891,
                                                                                   BC hold +23, 0 DRC
-hfh_rx_parse   make pnr-unit                   20,124     3,674      +1,023       WC hold +54, BC setup +1,206,
-                                                                                  BC hold +13, 0 DRC, 4 macros
+hfh_rx_parse   make pnr-unit                   20,145     3,678      +1,005       WC hold +52, BC setup +1,132,
+                                                                                  BC hold +9, 0 DRC, 4 macros
 =============  ==============================  =========  =========  ===========  ============================
 
 The hfh_sched and hfh_rx_parse rows were measured with the constraints of `Constraints`_ as they
-stand. Before the 300 ps reset delay the one failing path of hfh_rx_parse went from rst_ni to
-s_tready_o (setup -59 ps at WC).
+stand. The README gives the timing of every unit before placement at the pnr size.
 
 The other units have no layout row. Before placement at the pnr size they hold hfh_frame 56,029
 cells, hfh_gap 84,302, hfh_fanout 89,514, hfh_regs 96,182, hfh_recov 113,446, hfh_ring 151,919,

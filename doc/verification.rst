@@ -166,7 +166,7 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the top-level test
    * - frame
      - every profile field width and byte order, count and no count, message and packet sequencing, heartbeats, session ids, FRAME_SPLIT, FRAME_COUNT and OVERRUN, the aborted descriptor after one or more messages and none before any, rollback of cut messages, stamps, back-to-back frames under the FIFO assertions, frame 4 with line R
    * - seq_judge
-     - one lane against the sequencing model (dv/ref/hfh_ref_seq.c) and a test-only model of hfh_gap, hfh_buf and hfh_recov (dv/unit/seq_common), comparing every lane item, its bytes and the counter increments per channel: first-packet synchronization, cut-through, duplicates of both lines, fills at the bottom, top and middle of gaps and of a whole gap, the fifth-gap refusal, heartbeats at E and above H with the gap lost at window expiry, provisional abort, the 512-message table limit, a long message ahead of a short one on A (design review D4), A and B aligned at one message per cycle and B two cycles behind (D10, and the forwarding counterexample), then three rounds of random A/B feeds with skew, loss, different packet boundaries per line, heartbeats, A_ONLY and B_ONLY, a 4-byte sequence that wraps and packet sequencing, with beat backpressure, drain pauses and command stalls. A line R resend of a packet-sequenced packet E from message 0 after line B delivered part of it is checked against the model. Six directed cases are checked against records and counters that the test writes from the rules of the specification instead of the model: a quota refusal of message 0 of packet E while the channel drains, whose later messages are refused, a provisional packet that the other line delivers in part, whose close drains the rest, a snapshot whose cut closes the head gap and drains the run behind it from q + 1 (the model has no snapshots), a packet-sequenced copy inside a gap that skips an index, whose messages before the skip stand while the gap splits below its packet (the model holds a packet inside a gap message by message), three packets that both lines carry in the same cycles on a channel of eight cells, where line B's copies are duplicates of line A's runs and nothing is refused, and a first packet on which line B takes the lead at its fourth message, whose run closes first, synchronizes at the packet's message 0 and opens a gap that line A's close fills. Two more follow the rule for the rest of a partly delivered packet E (interface specification, Packet sequencing): an aborted copy of packet E with no later packet, and a heartbeat at E + 1 after line A skipped an index of packet E, each opening [E, E] uncounted in GAPS, lost at window expiry in recovery mode NONE, with the other line's later copy of packet E as duplicates. Seven compare packet-sequenced copies cut inside a gap with the model: cut above the gap's first packet, which splits the gap, cut at a whole gap and cut again by a longer copy, a gap lost over a held part, a held part completed by recovery, a line R run cut by the next packet, a cut that would need a fifth gap, whose messages are refused, and a copy cut under the head gap. One more has a provisional packet's third message refused by the quota, so the packet's held messages are discarded, the rest is refused and line B delivers the packet whole. The first two also run alone as the test seq_packet_rules. Not covered yet: a reset in mid-traffic
+     - one lane against the sequencing model (dv/ref/hfh_ref_seq.c) and a test-only model of hfh_gap, hfh_buf and hfh_recov (dv/unit/seq_common), comparing every lane item, its bytes and the counter increments per channel: first-packet synchronization, cut-through, duplicates of both lines, fills at the bottom, top and middle of gaps and of a whole gap, the fifth-gap refusal, heartbeats at E and above H with the gap lost at window expiry, provisional abort, the 512-message table limit, a long message ahead of a short one on A (design review D4), A and B aligned at one message per cycle and B two cycles behind (D10, and the forwarding counterexample), then three rounds of random A/B feeds with skew, loss, different packet boundaries per line, heartbeats, A_ONLY and B_ONLY, a 4-byte sequence that wraps and packet sequencing, with beat backpressure, drain pauses and command stalls. A line R resend of a packet-sequenced packet E from message 0 after line B delivered part of it is checked against the model. Six directed cases are checked against records and counters that the test writes from the rules of the specification instead of the model: a quota refusal of message 0 of packet E while the channel drains, whose later messages are refused, a provisional packet that the other line delivers in part, whose close drains the rest, a snapshot whose cut closes the head gap and drains the run behind it from q + 1 (the model has no snapshots), a packet-sequenced copy inside a gap that skips an index, whose messages before the skip stand while the gap splits below its packet (the model holds a packet inside a gap message by message), three packets that both lines carry in the same cycles on a channel of eight cells and no cap, where line B's second copies get no cells and are duplicates of line A's runs and nothing is refused, and a first packet on which line B takes the lead at its fourth message, where both lines hold every position, line B's run closes first and synchronizes the channel at position 1, and line A's copies are duplicates at its close. Six more follow the rule that both lines hold a position: line A's copy cut after line B's copy of its positions arrived, above H in message and in packet sequencing, at a channel's start in both and for a new session id, where line B's copy stands, a packet-sequenced channel that starts inside a packet, whose messages start no run and are refused until the next packet synchronizes it, and a second copy refused by the quota while line A's run holds its position, which is a duplicate. Two more follow the rule for the rest of a partly delivered packet E (interface specification, Packet sequencing): an aborted copy of packet E with no later packet, and a heartbeat at E + 1 after line A skipped an index of packet E, each opening [E, E] uncounted in GAPS, lost at window expiry in recovery mode NONE, with the other line's later copy of packet E as duplicates. Seven compare packet-sequenced copies cut inside a gap with the model: cut above the gap's first packet, which splits the gap, cut at a whole gap and cut again by a longer copy, a gap lost over a held part, a held part completed by recovery, a line R run cut by the next packet, a cut that would need a fifth gap, whose messages are refused, and a copy cut under the head gap. One more has a provisional packet's third message refused by the quota, so the packet's held messages are discarded, the rest is refused and line B delivers the packet whole. The first two also run alone as the test seq_packet_rules. Not covered yet: a reset in mid-traffic
    * - seq_order
      - the rounds of seq_judge with the delivery order checker of dv/formal bound into hfh_seq, which asserts that within an epoch the MESSAGE items of a channel leave with rising position (modulo the sequence width) and index
    * - seq_drain_lost_part
@@ -393,7 +393,11 @@ cases directly. Their waits are bounded in cycles, so a wait without end fails a
    * - Test
      - Cases
    * - seq_provisional_both_lines
-     - one AB channel with RESERVE_CELLS 64 and CAP_CELLS 0, GAP_WINDOW 2 ticks at TICK_PERIOD 256, and six packets of sixty 24- to 64-byte messages sent on ports 0 and 1 from the same cycle at line rate, 1,500 cycles apart. Positions 1 to 360 are delivered once each and in order with no GAP record, REFUSED 0 and LOST 0, first in recovery mode NONE and then in mode REQUEST with an answering server and no request record, because a position held provisionally by one port's run is a duplicate on the other port
+     - one AB channel with RESERVE_CELLS 64 and CAP_CELLS 0, GAP_WINDOW 2 ticks at TICK_PERIOD 256, and six packets of sixty 24- to 64-byte messages sent on ports 0 and 1 from the same cycle at line rate, 1,500 cycles apart. Positions 1 to 360 are delivered once each and in order with no GAP record, REFUSED 0 and LOST 0, first in recovery mode NONE and then in mode REQUEST with an answering server and no request record, because the copy of the line that holds a position second gets cells only above the reservation, so with no cap it is a duplicate
+   * - seq_cut_copy_other_line
+     - one AB channel in message sequencing, GAP_WINDOW 2 ticks at TICK_PERIOD 256: positions 1 to 8 on both lines, 9 to 16 lost on both, 17 to 24 in one packet whose line A frame is five bytes short with tuser on its last beat while line B's whole frame starts four cycles later, then 25 to 32 on both lines. In mode NONE one GAP record [9, 16] is followed by 17 to 24 from line B and 25 to 32, and in mode REQUEST with RETRIES 1 and an answer within 200 cycles only [9, 16] is requested and its 8 messages are recovered, every record and counter compared with the model
+   * - seq_cut_copy_channel_start
+     - packet sequencing on an unsynchronized AB channel in mode NONE: packet 1 of seven messages cut by FRAME_SPLIT three bytes into its fifth message on line A while line B's whole copy starts four cycles later, then packets 2 and 3 on both lines, where the SESSION record at packet 1 is followed by packet 1 with indexes 0 to 6 from line B and packets 2 and 3 with no GAP record and no drop; then a random run of 150 packets in which line A cuts a quarter of its copies and line B brings every packet whole up to 30 cycles later, every packet delivered whole and once, in order, compared with the model
    * - seq_packet_abort_at_e
      - packet sequencing with GAP_WINDOW 1 tick at TICK_PERIOD 256: packets 1 to 3 of two messages on both lines, packet 4 of six messages lost on A and cut by FRAME_SPLIT on B after three messages, then a heartbeat naming packet 5 on each line. In mode REQUEST the request [4, 4] follows the window and the answer completes packet 4 by index (indexes 0 to 2 from B, 3 to 5 from R, DUP_R 3, GAPS 0). In mode NONE one GAP record [4, 4] follows indexes 0 to 2 (LOST 1, GAPS 0). Either outcome must come within 40 ticks of the heartbeats
    * - seq_packet_abort_in_gap

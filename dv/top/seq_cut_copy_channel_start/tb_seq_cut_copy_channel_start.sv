@@ -18,7 +18,7 @@ module tb_seq_cut_copy_channel_start;
   localparam int CutPercent = 25;
   localparam longint Session = 64'h5354_4152_5443_0000;
 
-  // the report's three packets on channel 46, the random run on channel 47
+  // three packets on channel 46, the random run on channel 47
   localparam int Fixed = 46;
   localparam int Random = 47;
 

@@ -388,8 +388,9 @@ module tb_seq_judge #(
   endtask
 
   // Both lines carry the same three packets of six one-cell messages in the same cycles, and the
-  // channel has eight cells. Line A's run holds each packet, and every copy from line B is a
-  // duplicate, so nothing is refused although two packets need more than eight cells.
+  // channel has a reservation of eight cells and no cap. Line A's run holds each packet, and line
+  // B's copies are second copies, which get no cells without a cap, so each is a duplicate and
+  // nothing is refused although two packets need more than eight cells.
   task automatic case_both_lines_provisional();
     localparam int Ch = 40;
     longint tag_a;

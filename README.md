@@ -44,8 +44,8 @@ The top level hfh is built with every unit and runs end to end: a message travel
 | hfh_sched | sched, sched_smoke | pass |
 | hfh_ring | ring, ring_smoke | pass |
 | hfh_delivery | delivery_cut_packet, delivery_publish_urgent, delivery_space_credit, delivery_threshold_floor, delivery_fairness, delivery_perf, delivery_write_rate | delivery_perf is listed as known failing, the others pass |
-| hfh (whole block), traffic and delivery | top_smoke, top_multi, top_ab_split, top_heartbeat_gap, top_packet_seq, top_ring_end, top_random, top_reset, top_back_to_back, top_long_short, top_overload, top_urgent_overload, top_latency, top_latency_frames, top_write_rate, top_fairness, top_config_change | top_latency and top_latency_frames are listed as known failing, the others pass |
-| hfh, sequencing and sessions | top_session, top_session_hold, top_session_straddle, seq_corrupted_session_frame, seq_session_lagging_line, seq_start_across_session_change, seq_forward_write_back, seq_drain_stranded_append, seq_provisional_both_lines, seq_packet_abort_at_e, seq_packet_abort_in_gap, seq_packet_partial_in_gap | pass |
+| hfh (whole block), traffic and delivery | top_smoke, top_multi, top_ab_split, top_heartbeat_gap, top_packet_seq, top_ring_end, top_random, top_reset, top_back_to_back, top_long_short, top_overload, top_urgent_overload, top_latency, top_latency_frames, top_latency_burst, top_write_rate, top_fairness, top_config_change | top_latency, top_latency_frames and top_latency_burst are listed as known failing, the others pass |
+| hfh, sequencing and sessions | top_session, top_session_hold, top_session_straddle, seq_corrupted_session_frame, seq_session_lagging_line, seq_start_across_session_change, seq_forward_write_back, seq_drain_stranded_append, seq_provisional_both_lines, seq_packet_abort_at_e, seq_packet_abort_in_gap, seq_packet_partial_in_gap, seq_cut_copy_other_line, seq_cut_copy_channel_start | pass |
 | hfh, reorder buffer and gaps | gap_ab_loss, gap_exhaust, gap_review, gap_drain_report_after_output, top_drain_append, top_drain_pause, top_packet_mode, top_quota_change, top_quota_lower, top_reset_cells | pass |
 | hfh, recovery | top_recovery, recov_retry, recov_snapshot, recov_lanes, recov_session, recov_server_faults, recov_grown_gap_rerequest, recov_late_response_after_reuse, recov_many_outstanding, recov_snapshot_cut_boundary, recov_snapshot_cut_inside, recov_close_reuse, recov_empty_last, recov_lost_bound, top_isolation | top_isolation is listed as known failing, the others pass |
 
@@ -107,7 +107,7 @@ dv/mutants/mutants.tsv holds one-line faults that are deliberately planted in a 
 
 ## Known issues
 
-This tree is not marked as release 1.0. make model has not been run on the sequencing changes of this tree, make synth at full size has not finished, make pnr has laid out two of the ten units with this tree's constraints, top_smoke has not run on the netlist, and the link-write queue of hfh_buf can overflow under a rate that no rule of the specification excludes (formal-buf-links), which would corrupt a chain.
+This tree is not marked as release 1.0. make model has not been run on the sequencing changes of this tree, make synth at full size has not finished, make pnr has laid out two of the ten units with this tree's constraints (hfh_sched and hfh_rx_parse), top_smoke has not run on the netlist, and the link-write queue of hfh_buf can overflow under a rate that no rule of the specification excludes (formal-buf-links), which would corrupt a chain.
 
 Features not complete:
 
@@ -117,24 +117,23 @@ Features not complete:
 
 Failing tests, listed in dv/known_failing.txt:
 
-- delivery_perf (figures latency-16-rings and write-limit-rate), top_latency (latency), top_latency_frames (latency) and top_isolation (latency and latency-growth): the misses below. They run in `make test` and fail it on anything else.
+- delivery_perf (figures latency-16-rings and write-limit-rate), top_latency (latency), top_latency_frames (latency), top_latency_burst (latency) and top_isolation (latency and latency-growth): the misses below. They run in `make test` and fail it on anything else.
 - formal-buf-links: the link-write queue overflow above, listed the same way for make formal.
 - gate-smoke: top_smoke on the synthesized netlist, whose Verilator build ran out of the memory allowed to it (above).
 
 Targets not met and open design points:
 
 - Sustained write rate: met at the top level at both sizes (top_write_rate, 321.0 cycles per round of 64 bursts, 51.04 bytes per cycle, with WRITE_LIMIT at 64 bursts and with a host that takes 64, at 16 rings by make test and at 4 rings by `make top-pnr TOP_TEST=top_write_rate`), and through hfh_delivery alone with records of one 900- to 1,400-byte message each (delivery_write_rate, 321.00 cycles per round and 51.04 bytes per cycle at 16 and at 4 rings). delivery_perf's mix writes 50.98 bytes per cycle with WRITE_LIMIT at 64 bursts over its 40,000-cycle window. Traced in a scratch copy of that test, every round of its window takes 321 cycles and every data burst carries 256 bytes, but four one-beat writebacks of the publish at half full each take a write slot for a round, and the window covers about 124.6 rounds, so the figure moves with where the rounds fall (51.00 over 40,400 cycles). Its check of 131 Gb/s with the host accepting 64 bursts depends on the window in the same way: started 400 cycles later, the scratch copy read 51.14 bytes per cycle (130.9 Gb/s), which would fail it.
-- Latency with full frames: top_latency_frames misses 48 cycles at 80% load of frames of sixty 24-byte messages on 16 channels with one ring each (seed 1: p50 24, p99.9 213, max 218 cycles over 16 rings, no ring drop). The stage monitor puts the tail in hfh_seq (p99.9 154) and hfh_sched (p99.9 110), and hfh_ring to AW has p99.9 20. The 4-ring figure has not been measured.
+- Latency with full frames: top_latency_burst misses 48 cycles at 80% load of frames of sixty 24-byte messages on 16 channels when each port sends a frame at one beat per cycle, as the stream rules allow, and line A and line B start each frame in the same cycle. After each channel's first frame, seed 1 gives p50 39, p99.9 216 and max 294 cycles over 16 rings (make test) and p50 36, p99.9 90 and max 103 over 4 rings (`make top-pnr TOP_TEST=top_latency_burst`), with no ring drop. Over all messages, the first frames included, it gives p99.9 264 and max 360 over 16 rings and p99.9 180 and max 234 over 4. The stage monitor puts the tail in hfh_sched (p99.9 172 at 16 rings, 50 at 4), hfh_frame holds the median at 17 cycles against the 4 of its budget, and the first frames, before a channel is synchronized, add up to 130 cycles in hfh_seq. The test idles each port for a quarter of the frame's wire time after every frame; other pacings of the same average load can give higher figures (a scratch run with random idle times gave lower ones, p99.9 183 and max 230 at 16 rings), so these figures are those of this load and not a bound. With the same frames offered at the wire rate and line B 40 cycles behind, top_latency_frames misses at 16 rings (p50 24, p99.9 213, max 218, the tail in hfh_seq and hfh_sched) and meets the target at 4 rings (p50 23, p99.9 33, max 35, `make top-pnr TOP_TEST=top_latency_frames`).
 - Latency: top_latency misses 48 cycles at 80% load (seed 1: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings). The stage monitor of the test traces every record and puts the tail in hfh_ring's wait for a write slot: the stage from the hfh_sched choice to the AW handshake has p99.9 372 cycles at 16 rings and 317 at 4, while up to 250 of the 256 bursts are outstanding with a mean of 213 at the AW handshake. At 16 rings hfh_seq (p99.9 141) and hfh_sched (p99.9 116) also wait, which follows from the backlog behind the slots. hfh_rx_parse takes 5 to 7 cycles, hfh_frame 4, lane arbitration at most 2 and hfh_fanout 2. In scratch runs of delivery_perf alone, a limit of 512 bursts together with a 64-entry W queue brings the 16-ring delivery path to p99.9 19, while either change alone makes it worse. That needs the tracker and the W queue behind RAM wrappers and a wider WRITE_LIMIT.BURSTS field, which are not built. Traced in delivery_perf at 16 rings, slots are not what records wait for there: about 210 bursts are outstanding on average, the AW channel carries about 0.65 bursts and the W channel 0.87 beats per cycle, and of the cycles that ready rings wait, about 10,200 go to another ring taking the one AW of the cycle, 1,100 to writebacks, 970 to a full W queue and 300 to pacing. A ring's records arrive about 28 cycles apart, so they are seldom packed into one burst. Holding a ring's short burst while an earlier burst of the ring waits for the W channel brought the 16-ring path to p99.9 28 and max 31, with a 32-entry W queue as well to p99.9 28 and max 38, and made delivery_space_credit drop items from its nearly full 4 KiB ring, so it was taken back. After these two attempts the latency target is listed as missed.
 - Isolation: top_isolation grows the p99.9 latency of the unaffected channel and ring pairs from 374 to 386 cycles (12 against 8) with one channel holding a 20,000-message gap and one ring stopped, and its baseline is above 48 cycles. No other pair drops anything. The growth is in the same write slot wait (p99.9 356 without the faults, 365 with them), and every other stage is unchanged.
 - delivery_perf: the delivery path at 16 rings reaches p99.9 23 and max 26 cycles against the 19 of its budget rows. With WRITE_LIMIT at 64 bursts the block writes 50.98 bytes per cycle (130.5 Gb/s) against the 51.04 (130.7 Gb/s) that 64 bursts sustain with one cycle of turnaround (architecture specification, Budgets).
-- Timing before placement at 320 MHz (make synth-unit): hfh_regs meets it at +650 ps at full size. hfh_gap missed by 972 ps on this tree before its drain hold was registered (from subscription_i to the drain pick, 62 levels), and hfh_fanout by 638 ps before its lane chose the contiguity channel from the sweep register (from a lane's decide_sop_q to the queue's counts), and neither was timed after the change. Two input-to-output paths of hfh_gap missed the even port split of syn/constraints.sdc, which leaves about 5 ps to logic between an input and an output: gap_cmd_i to gap_cmd_ready_o (-288 ps, 5 levels) and cell_link_i to cell_read_cell_o (-144 ps, 4 levels). Those ports now take the ready times of the timing budget (400 ps and 300 ps between input and output), and the paths have not been timed before placement since. hfh_seq (-2,328 ps in its classify stage when last timed, with a plan in doc/architecture.rst to split it into two stages with forwarding for back-to-back events of one channel, not built) and hfh_buf at the pnr size (-1,638 ps on the same-cycle quota answer and -936 ps inside) were not timed again, and neither were hfh_recov (+345 ps before its credit and RAM changes), hfh_sched (+1 ps), hfh_rx_parse and hfh_frame. hfh_ring met it at the pnr size (+208 ps) with four staging blocks per ring and has not been timed with eight, and hfh_sched meets it after layout (below). The registered quota exchange between hfh_seq and hfh_buf is not built.
-- Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50, on this tree's constraints, which time a unit's rst_ni from the synchronizer's release, split the paths between hfh_seq, hfh_gap and hfh_buf by the architecture's timing budget and count port delays from the clock's arrival at a flop of the unit; doc/implementation.rst, Constraints): hfh_sched and hfh_rx_parse meet every layout rule. The first run of hfh_rx_parse on this tree was stopped in detailed routing to free memory, and the second, alone on the machine, met them. hfh_gap passed global routing with setup -4 ps and hold -3 ps at worst (the flow's global-route estimate), and its detailed routing was stopped by the kernel at 20.1 GB beside other layouts and again, alone on the machine with two threads, at 23.5 GB in the first fifth of its first iteration. hfh_frame was stopped by the kernel in detailed routing (13.1 GB) beside other layouts, and resumed alone it left 18,789 violations after the first of the router's iterations at 21 GB in 52 minutes and was stopped for time. After global routing its one failing endpoint is busy_o (setup -137 ps), a path from in_i straight to an output, for which the even split of the period leaves 5 ps; its receiver in hfh_regs_channel takes it into flops within two gates, so a ready time for it in the timing budget, as for the paths between hfh_seq, hfh_gap and hfh_buf, or a registered busy_o would close it, and neither is built. hfh_ring met setup (+1.6 ps) and hold after clock tree synthesis and was stopped in global routing, whose detailed routing would not fit beside hfh_gap's. hfh_fanout failed in clock tree synthesis: its hold repair found 4,806 endpoints, worst -563 ps at the data inputs of RAM macros, inserted 12,581 hold buffers and then could not legalize them around the macros (DPL-0036). hfh_recov showed the same in its hold repair (6,860 endpoints, worst -855 ps at RAM macro write enables) and was stopped there to free memory for the CI run, and hfh_ring repaired hold at RAM macro data inputs in its global routing. Why the RAM macro inputs fail hold by hundreds of picoseconds after the tree is built has not been traced: a repaired path of hfh_fanout read afterwards shows the macro's clock 48 ps ahead of the launching flop's. hfh_seq and hfh_buf were stopped in global placement to free memory. hfh_regs, started last, met setup (+614 ps) and hold after clock tree synthesis and was in global routing when this tree was closed. make pnr as a whole is therefore missed.
+- Timing before placement at 320 MHz (make synth-unit at the pnr size, SYNTH_FILELIST=rtl/hfh_pnr.f, on this tree): hfh_rx_parse +1,098 ps, hfh_frame +196 ps, hfh_gap +15 ps, hfh_fanout +206 ps, hfh_sched +370 ps and hfh_ring +131 ps meet it. hfh_seq misses by 2,227 ps (3,991 failing endpoints), on the path from its classify stage's event register through the judgment to quota_valid_o (83 levels) and, among its flop-to-flop paths, -1,962 ps into the arbiter's follow-up count. The quota request itself needs 3,877 ps from the stage register to the port against the 1,650 ps of its ready time, and 971 ps more after quota_grant_i, plus about 600 ps in hfh_buf, so the same-cycle quota exchange cannot meet the period at any split; the registered quota exchange between hfh_seq and hfh_buf, or the split of the classify stage into two stages with forwarding that doc/architecture.rst plans, is not built. hfh_buf misses by 2,339 ps on the same exchange (quota_valid_i to the pending grant, 79 levels) and by 1,331 ps inside. hfh_recov misses by 3,393 ps from a lane's response buffer read to its commit (u_route, read_q to commit_q, 11,067 failing endpoints), a regression since it was last timed at +345 ps before its credit and RAM changes, not traced. hfh_regs misses by 79 ps at the pnr size (access_q to the statistics view, 32 endpoints). Hold before placement is -2 ps in hfh_seq and -1 ps in hfh_fanout, which the layout's hold repair covers. Every path from a unit input to a unit output now takes the ready times of the timing budget (architecture specification, Top level, Timing budget) and meets them before placement.
+- Layout (make pnr-unit at the pnr size, CORE_UTILIZATION 30 and PLACE_DENSITY 0.50, on this tree's constraints, which time a unit's rst_ni from the synchronizer's release, give every port on a path that crosses a unit within the cycle the ready time of the timing budget, and count port delays from the clock's arrival at a flop of the unit; doc/implementation.rst, Constraints): hfh_sched and hfh_rx_parse meet every layout rule. The constraints of hfh_rx_parse, hfh_frame, hfh_gap, hfh_recov, hfh_seq and hfh_buf changed with the budget, and the RTL of hfh_seq and hfh_buf changed; those of hfh_sched, hfh_fanout, hfh_ring and hfh_regs did not. hfh_rx_parse was laid out again on them (41 minutes, 8.3 GB). hfh_frame was taken to global routing on them: setup +59 ps at WC, and its input-to-output path to busy_o now meets with +91 ps, but hold misses by 5 ps at BC at the address of a RAM macro before the router's repair; its detailed routing was not run again, because two earlier runs needed 21 GB and more. hfh_gap was taken to global routing on them as well (see Measured results). The earlier runs of the units whose constraints and RTL are unchanged stand: hfh_ring met setup (+1.6 ps) and hold after clock tree synthesis and was stopped in global routing, hfh_fanout failed in clock tree synthesis (its hold repair found 4,806 endpoints, worst -563 ps at the data inputs of RAM macros, inserted 12,581 hold buffers and could not legalize them around the macros, DPL-0036), and hfh_regs met setup (+614 ps) and hold after clock tree synthesis and was stopped in global routing. hfh_seq, hfh_buf and hfh_recov were not laid out again, because each misses setup before placement by more than 2 ns (above) and is above the memory of one layout run here. Detailed routing of the mid-size units grows with the die rather than with the cells: traced on hfh_frame, the router's memory rose by about 8.5 MB with every route tile finished in its first iteration, whatever the thread count (5.1 GB at a tenth of it with four threads, 4.6 GB with one), and the die at 30% utilization is about 42,000 um2 for 12,700 um2 of cells and macros, covered evenly by the power grid's M1 rails and V1 vias. That points to about 0.5 GB for every 1,000 um2 of die, which fits the 21 GB of hfh_frame and the 23 GB of hfh_gap, although the router's keeping of those shapes per tile was read from its source and not shown. A smaller die (CORE_UTILIZATION 60, PLACE_DENSITY 0.65) failed global routing on hfh_frame with 26 overflows where the unit's pins, placed at their minimum pitch, sit behind a block of RAM macros, so the die can only shrink once the pins are kept off the macro edges, which is not built. The RAM macros also explain the hold misses at their inputs after clock tree synthesis: in hfh_frame's global-route timing the clock reaches a macro's wclk 450 ps after the edge, through a leaf buffer that drives 118 fF with a 537 ps slew and 225 ps of wire, so every path into the macro needs that much delay; the clock tree settings that would balance the macro clock pins are not built. make pnr as a whole is therefore missed. The tree has no ECO or metal-change scripts.
 - Whole-block synthesis: `make synth` at full size has not finished in four attempts. The furthest, on this tree's predecessor, reached the optimization loop of the fine synthesis (synth -run fine:, after the large modules were kept as their own netlist modules) in 156 minutes at 6.7 GB, and was stopped to free the machine for the CI run. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes. At the pnr size the whole block synthesized in 82 minutes at 4.1 GB (make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f): 1,794,217 cells, 853 of them RAM macros, 426,062 um2. Its timing before placement fails by up to 150 ns, on paths from the reset synchronizer and from m_axi_i, whose nets drive tens of thousands of pins without the buffering that placement adds, so that figure says nothing of the logic depth. 96,737 endpoints fail.
 - Area: hfh_regs takes 188,775 cells before placement at full size (make synth-unit), down from 213,300: hfh_regs_channel 88,570, hfh_regs_stats 41,664, hfh_regs_global 29,936, hfh_regs_port 9,337 and 17,369 in the 17 RAM wrappers. About 60,000 of them hold the committed channel settings in flops at 4 cells a bit. doc/architecture.rst (hfh_regs) gives the plan field by field: the urgent kinds (32,768 cells) would move to a RAM copy in each hfh_fanout lane, and the arbitration mode, gap window and line timeout (8,704 cells) would travel with the commit to hfh_seq, which changes the ports of those units and is not built. The counter banks keep their view copies, because every statistics source can count in every cycle, so a read scheduled into idle cycles would have no bound.
 - Packet sequencing, packets held in part inside a gap (found by reasoning, not tested, each a difference between hfh_seq and the sequencing model): a copy of a packet inside a gap is held in hfh_seq as a provisional run until it closes, so when E reaches the packet while one line's copy is still arriving, the other line's or line R's copy of the same packet is delivered at E and the arriving copy's messages become duplicates, where the interface specification holds the arriving messages as they come and delivers them first. A line R message of another channel ends a recovery run that opened inside a gap without keeping its messages, uncounted, where the model keeps them. A packet inside a gap holds at most 512 messages in hfh_seq, which refuses the rest, and the model has no such limit.
-- Packet sequencing: the first run of an unsynchronized channel that starts in the middle of a packet still synchronizes the channel and drains without the packet's first messages, where the rule for a packet above H refuses such a run. Only a feed whose packets do not start at index 0, or a start that meets a packet already in progress, reaches it.
-- One position held by both lines: a port's copy is a duplicate while the other port's open run holds its position, but when the leading line changes inside a packet, both runs hold the positions after the change until the first closes, so a reservation below that overlap can still refuse them. The later run's close then opens and counts a gap that the earlier run fills. The new compare of hfh_seq_judge (a 64-bit subtract and the 80-bit session compare) lies on the quota request path of hfh_seq, which has not been timed since.
+- Two copies of one position: both lines hold their copies of a position provisionally, so that one line's copy stands when the other's packet is aborted, and the copy that holds a position second takes cells only within the channel's cap (interface specification, Provisional messages and Reorder buffer). With no cap the second copy is never held, so a cut first copy then leaves its positions to a later packet or to recovery. A second copy refused at the cap while the channel already holds cells, and a second copy that continues its own packet and is refused, which refuses the rest of its packet and counts it in REFUSED, are built and modelled but not exercised by a test (every test that asks for a second copy has it granted, or has a cap of 0). When the leading line changes inside a packet, both runs hold the positions after the change until the first closes, and above H the later run's close can open and count a gap that the earlier run fills (found by reasoning under the earlier rule and not checked again).
 - Session change during a snapshot (found by reading, not tested): hfh_seq keeps its snapshot flag set from SNAP_BEGIN to SNAP_END, and the session change does not clear it, so after a snapshot abandoned by a session change a later SNAP_BEGIN of the new session would be dropped uncounted, and a SNAP_END arriving during step 1 of the change is still delivered.
 - The recovery model (dv/model/recovery.m) opens a new gap above a tail gap in its SNAPSHOT state, where hfh_seq extends any tail gap that is not lost (found by reading). The sequencing model takes a synchronizing heartbeat as optional, because hfh_seq judges it again after a message of the other port may have moved E. The expected records of the snapshot cut and packet-close cases of seq_judge are written from the specification, because the model has no snapshots and holds a packet inside a gap message by message.
 - hfh_recov: a message longer than about 540 bytes, or a channel with packet sequencing, needs retries of at least 1, because only the full-chunk retry carries it. An empty LAST frame falls back to the request timeout when frame 4 cuts a packet before its first descriptor or a request has 31 packets in flight. Requests are picked by context index, so a large request waiting for 88 units can be passed by smaller ones. A close frees its context without comparing its range, which is safe because the snapshot cut no longer reports a slot closed twice (close_frees_its_slot_a covers the closes of hfh_seq_control, not those of hfh_seq_piece). The lost-range confirmation assumes that hfh_seq handles a lane's commands in order, and it cannot tell a dropped RECOV_LOST from a gap that shrank after its lost mark, because the RECOV_RANGE answer does not carry the gap's lost state, so such a gap is asked for again with its retries restored and its GAP record names a shorter range (found by reading). The fix needs hfh_seq to report the lost state in its range answer, which is not built.
@@ -157,7 +156,7 @@ Every figure below is from seed 1 unless it says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency, last byte on the winning line to the record's write address, 80% load, low-latency mode | at most 48 cycles | missed: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings, the tail in the write slot wait (top_latency); with frames of sixty 24-byte messages p50 24, p99.9 213, max 218 over 16 rings, the tail in hfh_seq and hfh_sched (top_latency_frames) | test |
+| latency, last byte on the winning line to the record's write address, 80% load, low-latency mode | at most 48 cycles | missed: p50 22, p99.9 389, max 784 cycles over 16 rings; p50 22, p99.9 334, max 668 over 4 rings, the tail in the write slot wait (top_latency); with frames of sixty 24-byte messages sent at one beat per cycle and both lines starting in the same cycle, after each channel's first frame p50 39, p99.9 216, max 294 over 16 rings and p50 36, p99.9 90, max 103 over 4 rings, the tail in hfh_sched (top_latency_burst); the same frames offered at the wire rate with line B 40 cycles behind p50 24, p99.9 213, max 218 over 16 rings, the tail in hfh_seq and hfh_sched, and met over 4 rings at p50 23, p99.9 33, max 35 (top_latency_frames) | test, top-pnr |
 | fairness, 16 saturated rings weighted 1 to 8, every 200,000-cycle window | within 3% of the weighted share | met through the whole block: worst deviation 0.32% in one 200,000-cycle window, 16 rings fed by 32 channels on the four MAC ports, 34.36 record bytes per cycle (top_fairness); through hfh_delivery worst deviation 0.28% (delivery_fairness); 0.33% for hfh_sched alone (sched) | test |
 | isolation, one channel with a 20,000-message gap and one ring stopped | no drop elsewhere, 99.9th-percentile latency grows by at most 8 cycles | missed: no drop elsewhere, p99.9 of the other pairs 374 cycles without the fault and 386 with it (12 cycles), 50,400 records each at about 58% load (top_isolation) | test |
 | recovery, 1% independent packet loss per line | every message exactly once, in order, no gap record | met: 100,000 messages over 32 channels, 213 packets lost on line A and 231 on line B, 57 requests, 0 timeouts, 286 messages recovered, every message delivered once and in order, no GAP record (top_recovery) | test |
@@ -172,8 +171,8 @@ Every figure below is from seed 1 unless it says otherwise.
 | formal proofs | every proof passes, bounded ones with their depth | missed: hfh_buf cell pool at 8 cells, 2 banks and 2 channels bounded at depth 7, hfh_ring publish rule at 1 data ring and 8 write slots bounded at depth 12, hfh_fanout positions, GAP ranges and whole packets at 2 channels and 2 rings bounded at depth 9, each passed (11 s, 52 s and 29 s in the last CI run); the hfh_buf link-write queue proof fails with an overflow trace at step 11 of 12 (listed as formal-buf-links); hfh_seq has no proof, and its delivery order checker runs in simulation in seq_order, which passes | formal |
 | mutants killed | 30 of 30, at most two waived | 34 rows for 10 units, all run by make mutants in CI: 30 drawn (M25 retired when its line of hfh_seq_close was rewritten, and M36 drawn for hfh_seq in its place), M32 placed by hand on the forwarding compare of hfh_regs_stats, and M33 to M35 placed by hand to bring back the hfh_sched rows M07 to M09 of the earlier grant-based hfh_sched, whose lines are gone, with the same faults on the lines of today's hfh_sched that do those jobs; 27 killed (M33 and M35 by sched, M24 and M36 by seq_judge), 5 proved equivalent on the current RTL by Yosys equiv_make, equiv_simple and equiv_induct, each proof run by make mutants with its row (M10, M15, M19, M30, M34), and 2 waived with their reasons (M06 argued from the code, M16 proved by a Yosys SAT miter that masks the append fields of hfh_gap_place while append_valid_o is low, which no specification declares); 0 survivors without cover | mutants |
 | line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.4% of lines and 97.1% of branches of rtl/ over every passing test, unit and top; 30 of 144 cover bins never hit, each named with its reason in dv/cover/unhit_bins.txt | coverage |
-| timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed: hfh_regs +650 ps on this tree's predecessor; hfh_ring +208 ps at the pnr size with four staging blocks per ring, not timed with eight; hfh_gap -972 ps and hfh_fanout -638 ps before their last changes, not timed since; hfh_seq -2,328 ps, hfh_buf at the pnr size -1,638 ps, hfh_recov +345 ps, hfh_sched +1 ps, hfh_rx_parse +1,302 ps and hfh_frame +487 ps, each from before later changes of its unit | synth-unit |
+| timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed at the pnr size on this tree: hfh_rx_parse +1,098 ps, hfh_frame +196 ps, hfh_gap +15 ps, hfh_fanout +206 ps, hfh_sched +370 ps and hfh_ring +131 ps meet it; hfh_seq -2,227 ps (quota request), hfh_buf -2,339 ps (quota answer), hfh_recov -3,393 ps (response buffer to commit) and hfh_regs -79 ps miss it; every input-to-output path of a unit meets its budget | synth-unit |
 | whole block at full size | synthesized and timed | did not finish in four attempts; the furthest reached the fine synthesis in 156 minutes at 6.7 GB (see Known issues). At the pnr size the block synthesized in 82 minutes at 4.1 GB with 1,794,217 cells, and its timing before placement fails by up to 150 ns on unbuffered reset and input nets | synth, synth-unit |
-| reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed for make pnr as a whole: hfh_sched met it on this tree, 19,293 cells, 2,221 um2, every net routed, 0 DRC violations, setup +131 ps and hold +27 ps at WC, setup +891 ps and hold +23 ps at BC; hfh_rx_parse met it on this tree, 20,124 cells and 4 macros, 3,674 um2, every net routed, 0 DRC violations, setup +1,023 ps and hold +54 ps at WC, setup +1,206 ps and hold +13 ps at BC; hfh_gap passed global routing at setup -4 ps and hold -3 ps and could not be detail-routed in 24 GB; hfh_frame misses setup on busy_o by 137 ps after global routing, and its detailed routing left 18,789 violations after one iteration when stopped; hfh_ring met setup and hold after clock tree synthesis and was stopped in global routing; hfh_fanout failed in clock tree synthesis on hold at RAM macro inputs; hfh_regs met setup (+614 ps) and hold after clock tree synthesis and was not finished; hfh_recov, hfh_seq and hfh_buf were stopped (memory); eight units are above the 40,000 cells of one layout run at the pnr size (see Known issues) | pnr-unit |
+| reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed for make pnr as a whole: hfh_rx_parse met it on this tree's constraints, 20,145 cells and 4 macros, 3,678 um2, every net routed, 0 DRC violations, setup +1,005 ps and hold +52 ps at WC, setup +1,132 ps and hold +9 ps at BC; hfh_sched met it on constraints that are unchanged for it, 19,293 cells, 2,221 um2, 0 DRC violations, setup +131 ps and hold +27 ps at WC, setup +891 ps and hold +23 ps at BC; hfh_frame after global routing setup +59 ps at WC and hold -5 ps at BC at a RAM macro input, not detail-routed (21 GB and more in earlier runs); hfh_gap taken to global routing (see Known issues); hfh_seq, hfh_buf and hfh_recov not laid out again, each missing setup by over 2 ns before placement; hfh_fanout, hfh_ring and hfh_regs not run again, their constraints and RTL unchanged since the runs that failed or were stopped (see Known issues) | pnr-unit |
 | gate level, pnr-size netlist of the whole block | passes top_smoke, and leaves reset from x with every control output known | missed: the x-start check passes on the netlist cut to the fan-in of every valid, ready and irq output and the AXI4-Lite responses (1,259,890 of 1,795,070 cells kept by Yosys opt_clean), every checked bit 0 or 1 in the last cycle of reset and in the 64 cycles from the fourth after the release; top_smoke did not run on the netlist (Verilator stopped at 8.5 GB) | gate |
 | CI run time | half an hour on eight cores | missed: 62 minutes (3,724 s) from lint to mutants on a fresh clone of this tree with an empty HOME on this machine's 8 cores, of which make test with coverage took 3,483 s (the shared top-level build 3,010 s of it), make formal 30 s and make coverage 2 s; unit layouts ran beside it at low priority on up to ten threads | .ci/run |
