@@ -351,21 +351,21 @@ module hfh_seq_classify
     emits_session    = 1'b0;
     held             = st;
 
-    head_at_e        = cs.gaps[0].first == cs.expected;
+    head_at_e        = head_at_expected(cs);
 
     if (valid_i) begin
       case (event_i.kind)
         EV_MESSAGE: begin
           out       = message_outcome;
-          head_at_e = message_outcome.state.gaps[0].first == message_outcome.state.expected;
+          head_at_e = head_at_expected(message_outcome.state);
         end
         EV_CLOSE: begin
           out       = close_outcome;
-          head_at_e = close_outcome.state.gaps[0].first == close_outcome.state.expected;
+          head_at_e = head_at_expected(close_outcome.state);
         end
         EV_KICK, EV_GAP, EV_COMMIT, EV_LINE_DOWN, EV_RECOV: begin
           out.state         = control_state;
-          head_at_e         = control_state.gaps[0].first == control_state.expected;
+          head_at_e         = head_at_expected(control_state);
           out.command_valid = control_command_valid;
           for (int unsigned k = 0; k < 3; k++) begin
             out.command[k] = control_command[k];
@@ -494,7 +494,7 @@ module hfh_seq_classify
       held.pending_bank.filled = pending_base.filled || out.placed_drain;
       held.pending_bank.carried = pending_base.carried | (2'b01 << (run_i.line == LINE_B));
       out.state = held;
-      head_at_e = st.gaps[0].first == st.expected;
+      head_at_e = head_at_expected(st);
     end
 
     // a lost head gap of a settled channel is reported by a follow-up event
@@ -552,8 +552,9 @@ module hfh_seq_classify
       valid_i && event_i.kind == EV_MESSAGE |-> out.need_quota == judged.hold_wanted);
 
   head_at_e_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i |-> head_at_e == (state_o.gaps[0].first == state_o.expected));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> head_at_e == head_at_expected(
+      state_o
+  ));
 
   // items the lane makes carry no packet flags
   lane_item_flags_clear_a :

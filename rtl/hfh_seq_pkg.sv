@@ -310,6 +310,13 @@ package hfh_seq_pkg;
     return distance != '0 && (distance & ~(mask >> 1)) == '0;
   endfunction
 
+  // the head gap slot starts at E
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic head_at_expected(input chan_state_t state);
+    return state.gaps[0].first == state.expected;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // an open run holds a position: its packet in packet sequencing, its consecutive positions from
   // first otherwise
   function automatic logic run_holds(
