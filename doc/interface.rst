@@ -472,7 +472,7 @@ that would be provisional asks for its cells and is held as above, also when the
 other port of its lane holds an open provisional run of the same channel and
 session id that contains its position. In packet sequencing the run contains
 every message of its packet. Such a message is a second copy, and the buffer
-gives it cells only above the channel's reservation (see `Reorder buffer`_).
+holds it only beside the rest of the other port's packet (see `Reorder buffer`_).
 Where a second copy whose packet has no provisional message yet and no message
 refused by the buffer quota would be refused, by the buffer quota, for want of a
 fifth gap, or as a packet-sequenced message above index 0 that continues no run
@@ -713,12 +713,18 @@ counts for later holds from the second cycle after its free, and a raised
 ``reserve_cells`` or ``cap_cells`` applies to holds from the second cycle after
 its commit event.
 
-A second copy (see `Provisional messages`_) takes cells only above the
-reservation. Its hold of *k* cells by a channel with use *u* is granted only
-while *u* + *k* is at most ``cap_cells`` and the committed count plus the growth
-of the channel's share is at most the total, as for a hold above the
-reservation. The reservation is thereby left to the copy that holds a position
-first, and with ``cap_cells`` 0 a second copy is never held.
+A second copy (see `Provisional messages`_) is held only where the channel can
+also hold the rest of the other port's packet, so that the second copy never
+takes room that the copy holding the position first may still need. Its hold of
+*k* cells is granted only where a hold of *k* + *r* cells would be granted by
+the rules above, and it takes *k* cells. *r* is the flit bound of the other
+port's packet in progress (see `Ring queues`_) less the cells of the messages of
+that packet judged before the second copy, held or not, and at least 0. The
+packet is no longer in progress after its last message or its abort. Where the
+flit bound is 255 or more, *r* has no bound and the second copy is refused. A copy
+that one line brings whole is therefore lost to a cut copy on the other line
+only where the channel's reservation, cap and the free cells cannot hold it
+beside that bound.
 
 A lowered setting applies to holds at most ``CFG.num_channels`` + 1 cycles after
 its commit event (65 cycles in the full configuration), also for a channel that

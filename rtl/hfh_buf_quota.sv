@@ -42,7 +42,6 @@ module hfh_buf_quota #(
   typedef struct packed {
     logic [CountW-1:0] reserve_room;
     logic [RoomW-1:0]  cap_room;
-    logic [CountW-1:0] second_room;
     logic [CountW-1:0] share;
   } view_t;
 
@@ -54,7 +53,6 @@ module hfh_buf_quota #(
     logic [SumW-1:0]         charge;
     logic [CountW-1:0]       reserve_room;
     logic [RoomW-1:0]        cap_room;
-    logic [CountW-1:0]       second_room;
     logic [CountW-1:0]       reserve_target;
     logic [CountW-1:0]       cap_target;
     logic                    free;
@@ -95,7 +93,6 @@ module hfh_buf_quota #(
     view_t view;
     view.reserve_room = (account.reserve > account.used) ? account.reserve - account.used : '0;
     view.cap_room = RoomW'(account.reserve) + RoomW'(account.cap) - RoomW'(account.used);
-    view.second_room = (account.cap > account.used) ? account.cap - account.used : '0;
     view.share = larger(account.used, account.reserve);
     return view;
   endfunction
@@ -135,7 +132,6 @@ module hfh_buf_quota #(
   logic                        within_reserve  [   NumLanes];
   logic     [      CountW-1:0] reserve_room    [   NumLanes];
   logic     [       RoomW-1:0] cap_room        [   NumLanes];
-  logic     [      CountW-1:0] second_room     [   NumLanes];
 
   // bank supply
   logic     [        SumW-1:0] outstanding_q   [   NumLanes];
@@ -146,31 +142,37 @@ module hfh_buf_quota #(
   // Everything but the last gates depends on the channel and cell fields, which hfh_seq drives
   // from its stage registers, and the late valid only selects and gates. Lane 1 judges its pool
   // and supply checks both with and without lane 0's cells, so it does not wait for lane 0's answer.
-  // A second copy is checked against the cap alone, and its late flag only picks that limit.
+  // A second copy is checked as a hold of its cells and the rest of the other port's packet, and
+  // its late flag only picks between the two checks.
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      logic            own;
-      logic            within_cap;
-      logic            within_second;
-      logic [SumW-1:0] pool;
-      logic            pool_alone;
-      logic            pool_behind;
-      logic            supply_alone;
-      logic            supply_behind;
+      logic             own;
+      logic             behind;
+      logic             within_cap;
+      logic [ SumW-1:0] pool;
+      logic             pool_alone;
+      logic             pool_behind;
+      logic             supply_alone;
+      logic             supply_behind;
+      logic [RoomW-1:0] second_cells;
+      logic             second_fits;
+      logic             second_reserve;
+      logic             second_alone;
+      logic             second_behind;
 
       channel[l] = quota_i[l].channel[ChannelAddrW-1:0];
       cells[l] = quota_i[l].cells;
       hold[l] = quota_valid_i[l] && quota_i[l].op == QUOTA_HOLD;
       commit[l] = quota_valid_i[l] && quota_i[l].op == QUOTA_COMMIT;
+      behind = l > 0 && hold[l-1];
 
       own = pending_q[l].grant && pending_q[l].channel == channel[l];
       reserve_room[l] = own ? pending_q[l].reserve_room : view_q[channel[l]].reserve_room;
       cap_room[l] = own ? pending_q[l].cap_room : view_q[channel[l]].cap_room;
-      second_room[l] = own ? pending_q[l].second_room : view_q[channel[l]].second_room;
 
+      // first copy
       within_reserve[l] = cells[l] <= reserve_room[l];
       within_cap = RoomW'(cells[l]) <= cap_room[l];
-      within_second = cells[l] <= second_room[l];
       pool = SumW'(reserve_room[l]) + free_now;
       pool_alone = SumW'(cells[l]) + charges_q <= pool;
       supply_alone = {1'b0, SumW'(cells[l]) + grant_cells_q} <= supply_q && !supply_q[SumW];
@@ -181,9 +183,21 @@ module hfh_buf_quota #(
         supply_behind = {1'b0, SumW'(cells[l]) + SumW'(cells[l-1]) + grant_cells_q} <= supply_q &&
             !supply_q[SumW];
       end
-      count_ok[l] = (quota_second_i[l] ? within_second : within_cap) && (within_reserve[l] ||
-                                   ((l > 0 && hold[l-1]) ? pool_behind : pool_alone));
-      supply_ok[l] = (l > 0 && hold[l-1]) ? supply_behind : supply_alone;
+
+      // second copy
+      second_cells = RoomW'(cells[l]) + RoomW'(quota_i[l].rest);
+      second_fits = !quota_i[l].rest_unbounded && second_cells <= cap_room[l];
+      second_reserve = second_cells <= RoomW'(reserve_room[l]);
+      second_alone = SumW'(second_cells) + charges_q <= pool;
+      second_behind = second_alone;
+      if (l > 0) begin
+        second_behind = SumW'(second_cells) + SumW'(cells[l-1]) + charges_q <= pool;
+      end
+
+      count_ok[l] = quota_second_i[l]
+          ? second_fits && (second_reserve || (behind ? second_behind : second_alone))
+          : within_cap && (within_reserve[l] || (behind ? pool_behind : pool_alone));
+      supply_ok[l] = behind ? supply_behind : supply_alone;
       lane_idle[l] = outstanding_q[l] == '0 && !pending_q[l].grant;
 
       hold_charge[l] = within_reserve[l] ? '0 : SumW'(cells[l] - reserve_room[l]);
@@ -216,7 +230,6 @@ module hfh_buf_quota #(
   // room left by a hold of the channel that the settle scan lowers in this cycle
   logic     [CountW-1:0] settled_reserve_room[NumLanes];
   logic     [ RoomW-1:0] settled_cap_room    [NumLanes];
-  logic     [CountW-1:0] settled_second_room [NumLanes];
   // the targets of the lowered account are not read here
   /* verilator lint_off UNUSEDSIGNAL */
   account_t              settle_next;
@@ -230,7 +243,6 @@ module hfh_buf_quota #(
       limit = RoomW'(settle_next.reserve) + RoomW'(settle_next.cap);
       settled_reserve_room[l] = (settle_next.reserve > taken) ? settle_next.reserve - taken : '0;
       settled_cap_room[l] = (limit > RoomW'(taken)) ? limit - RoomW'(taken) : '0;
-      settled_second_room[l] = (settle_next.cap > taken) ? settle_next.cap - taken : '0;
     end
   end
 
@@ -247,13 +259,11 @@ module hfh_buf_quota #(
       pending_d[l].charge = grant[l] ? hold_charge[l] : (commit[l] ? commit_charge[l] : '0);
       pending_d[l].reserve_room = within_reserve[l] ? reserve_room[l] - cells[l] : '0;
       pending_d[l].cap_room = cap_room[l] - RoomW'(cells[l]);
-      pending_d[l].second_room = (second_room[l] > cells[l]) ? second_room[l] - cells[l] : '0;
       if (channel[l] == settle_q) begin
         pending_d[l].reserve_room = smaller(pending_d[l].reserve_room, settled_reserve_room[l]);
         if (settled_cap_room[l] < pending_d[l].cap_room) begin
           pending_d[l].cap_room = settled_cap_room[l];
         end
-        pending_d[l].second_room = smaller(pending_d[l].second_room, settled_second_room[l]);
       end
       pending_d[l].reserve_target = channel_cfg_i[channel[l]].reserve_cells;
       pending_d[l].cap_target = channel_cfg_i[channel[l]].cap_cells;

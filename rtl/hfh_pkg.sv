@@ -415,10 +415,13 @@ package hfh_pkg;
     QUOTA_COMMIT = 1'b1
   } hfh_quota_op_e;
 
+  // rest is what the other port's packet may still take, which a second copy must leave
   typedef struct packed {
-    hfh_quota_op_e       op;
-    logic [ChannelW-1:0] channel;
-    logic [CellW:0]      cells;
+    hfh_quota_op_e           op;
+    logic [ChannelW-1:0]     channel;
+    logic [CellW:0]          cells;
+    logic                    rest_unbounded;
+    logic [PacketFlitsW-1:0] rest;
   } hfh_quota_req_t;
 
   // gap to buf: cells, links and frees

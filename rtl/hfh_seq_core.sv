@@ -64,75 +64,79 @@ module hfh_seq_core
   localparam int unsigned StateW = $bits(chan_state_t);
 
   // pipeline registers
-  logic                             valid_r_q;
-  event_t                           event_r_q;
-  logic                             known_r_q;
-  logic                             valid_c_q;
-  event_t                           event_c_q;
-  logic                             known_c_q;
-  chan_state_t                      ram_c_q;
-  logic             [          3:0] bytes_c_q;
-  logic             [PositionW-1:0] mask_c_q;
-  logic             [PositionW-1:0] first_sequence_c_q;
-  logic                             packet_mode_c_q;
-  logic                             valid_u_q;
-  logic             [ ChannelW-1:0] channel_u_q;
-  chan_state_t                      state_u_q;
-  logic             [          3:0] bytes_u_q;
-  logic                             valid_w_q;
-  logic             [ ChannelW-1:0] channel_w_q;
-  chan_state_t                      state_w_q;
-  logic             [          3:0] bytes_w_q;
-  logic                             valid_b1_q;
-  logic             [ ChannelW-1:0] channel_b1_q;
-  chan_state_t                      state_b1_q;
-  logic                             valid_b2_q;
-  logic             [ ChannelW-1:0] channel_b2_q;
-  chan_state_t                      state_b2_q;
+  logic                                valid_r_q;
+  event_t                              event_r_q;
+  logic                                known_r_q;
+  logic                                valid_c_q;
+  event_t                              event_c_q;
+  logic                                known_c_q;
+  chan_state_t                         ram_c_q;
+  logic             [             3:0] bytes_c_q;
+  logic             [   PositionW-1:0] mask_c_q;
+  logic             [   PositionW-1:0] first_sequence_c_q;
+  logic                                packet_mode_c_q;
+  logic                                valid_u_q;
+  logic             [    ChannelW-1:0] channel_u_q;
+  chan_state_t                         state_u_q;
+  logic             [             3:0] bytes_u_q;
+  logic                                valid_w_q;
+  logic             [    ChannelW-1:0] channel_w_q;
+  chan_state_t                         state_w_q;
+  logic             [             3:0] bytes_w_q;
+  logic                                valid_b1_q;
+  logic             [    ChannelW-1:0] channel_b1_q;
+  chan_state_t                         state_b1_q;
+  logic                                valid_b2_q;
+  logic             [    ChannelW-1:0] channel_b2_q;
+  chan_state_t                         state_b2_q;
 
-  chan_state_t                      ram_read;
-  chan_state_t                      state_c;
+  chan_state_t                         ram_read;
+  chan_state_t                         state_c;
   // which later stage holds the channel of the event in stage C, decided a cycle ahead
-  logic                             fwd_u_c_q;
-  logic                             fwd_w_c_q;
-  logic                             fwd_b1_c_q;
-  logic                             fwd_b2_c_q;
-  logic                             known_q            [NumChannels];
-  settings_t                        settings_q         [NumChannels];
+  logic                                fwd_u_c_q;
+  logic                                fwd_w_c_q;
+  logic                                fwd_b1_c_q;
+  logic                                fwd_b2_c_q;
+  logic                                known_q            [NumChannels];
+  settings_t                           settings_q         [NumChannels];
   // provisional runs of the two ports and, in packet sequencing, of the recovery input
-  run_t                             run_q              [ NumSources];
-  logic             [          1:0] run_c;
-  logic             [          1:0] other_c;
-  run_t                             run_c_read;
-  logic                             pending_c;
+  run_t                                run_q              [ NumSources];
+  logic             [             1:0] run_c;
+  logic             [             1:0] other_c;
+  run_t                                run_c_read;
+  logic                                pending_c;
+  // rest of each port's packet in progress
+  logic             [PacketFlitsW-1:0] rest_q             [          2];
+  logic                                rest_unbounded_q   [          2];
+  hfh_quota_req_t                      quota_request;
 
   // classify outputs
-  chan_state_t                      next_state;
-  run_t                             next_run;
-  logic                             run_write;
-  logic                             job_valid;
-  job_t                             job;
-  verdict_e                         verdict;
-  logic             [          2:0] command_valid;
-  hfh_gap_cmd_t                     command            [          3];
-  logic                             recov_valid;
-  hfh_recov_event_t                 recov;
-  logic                             stat_valid;
-  hfh_seq_stat_t                    stat;
-  logic                             release_c;
-  logic                             settings_write;
-  settings_t                        settings_next;
-  logic                             commit_done;
-  logic                             dup_valid;
-  logic             [RunCountW-1:0] dup_count;
-  logic                             port_event;
-  logic                             run_event;
-  logic                             other_down;
-  logic             [ ChannelW-1:0] channel_c;
+  chan_state_t                         next_state;
+  run_t                                next_run;
+  logic                                run_write;
+  logic                                job_valid;
+  job_t                                job;
+  verdict_e                            verdict;
+  logic             [             2:0] command_valid;
+  hfh_gap_cmd_t                        command            [          3];
+  logic                                recov_valid;
+  hfh_recov_event_t                    recov;
+  logic                                stat_valid;
+  hfh_seq_stat_t                       stat;
+  logic                                release_c;
+  logic                                settings_write;
+  settings_t                           settings_next;
+  logic                                commit_done;
+  logic                                dup_valid;
+  logic             [   RunCountW-1:0] dup_count;
+  logic                                port_event;
+  logic                                run_event;
+  logic                                other_down;
+  logic             [    ChannelW-1:0] channel_c;
 
   // ticks for the start of each gap window, so that an expiry of an earlier gap in the same slot
   // is told apart from the expiry of the current one
-  logic             [    TickW-1:0] tick_count_q;
+  logic             [       TickW-1:0] tick_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,7 +282,7 @@ module hfh_seq_core
       .channel_cfg_i   (channel_cfg_i[channel_c[ChannelAddrW-1:0]]),
       .quota_grant_i   (quota_grant_i),
       .quota_valid_o   (quota_valid_o),
-      .quota_o         (quota_o),
+      .quota_o         (quota_request),
       .quota_second_o  (quota_second_o),
       .state_o         (next_state),
       .run_o           (next_run),
@@ -304,6 +308,42 @@ module hfh_seq_core
   );
 
   assign enable_lines_channel_o = channel_c[ChannelAddrW-1:0];
+
+  // A second copy leaves room for what the other port's packet may still take, which the flit
+  // bound of its first message less the cells of its messages so far limits. A saturated bound
+  // gives no limit. The rest is kept in flops, so the request reads it without waiting.
+  always_comb begin
+    quota_o                = quota_request;
+    quota_o.rest           = rest_q[other_c[0]];
+    quota_o.rest_unbounded = rest_unbounded_q[other_c[0]];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        rest_q[p]           <= '0;
+        rest_unbounded_q[p] <= 1'b0;
+      end
+    end else if (valid_c_q && port_event && event_c_q.kind == EV_MESSAGE) begin
+      logic           port;
+      logic [CellW:0] cells;
+      logic [CellW:0] left;
+      port = event_c_q.source[0];
+      cells = message_cells(event_c_q.message.length);
+      left = event_c_q.message.first_in_packet ? (CellW + 1)'(event_c_q.message.packet_flits)
+                                               : (CellW + 1)'(rest_q[port]);
+      if (event_c_q.message.kind != KIND_MESSAGE || event_c_q.message.aborted
+          || event_c_q.message.last_in_packet) begin
+        rest_q[port]           <= '0;
+        rest_unbounded_q[port] <= 1'b0;
+      end else begin
+        rest_q[port] <= (left > cells) ? PacketFlitsW'(left - cells) : '0;
+        if (event_c_q.message.first_in_packet) begin
+          rest_unbounded_q[port] <= event_c_q.message.packet_flits == '1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned p = 0; p < NumSources; p++) begin

@@ -209,6 +209,10 @@ void hfh_ref_seq_message(int channel, int port, int line, int kind, long long po
                          int session_high, long long timestamp, long long arrival,
                          long long tag);
 
+/* The flit bound of a port's next packet (interface specification, Ring queues), given before
+ * the packet's first message. A packet without one has no bound for the second-copy check. */
+void hfh_ref_seq_packet_bound(int port, int flits);
+
 /* items released per channel */
 int hfh_ref_seq_items(int channel);
 int hfh_ref_seq_item_kind(int channel, int item);

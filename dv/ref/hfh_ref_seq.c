@@ -10,6 +10,7 @@
 #define SEQ_BUCKETS 1024
 #define SEQ_CELL_BYTES 64
 #define SEQ_TIES 8
+#define SEQ_FLIT_BOUND_LIMIT 255
 
 typedef struct {
   int kind;
@@ -318,6 +319,36 @@ static int cells_of(int length) {
   return cells < 1 ? 1 : cells;
 }
 
+/* what each port's packet in progress may still take: its flit bound less its messages so far */
+typedef struct {
+  int bound;
+  int bound_given;
+  int rest;
+  int unbounded;
+} seq_rest;
+
+static seq_rest seq_rests[HFH_REF_PORTS];
+
+static void rest_follow(int port, const seq_msg *m) {
+  seq_rest *r = &seq_rests[port];
+  if (m->kind != HFH_REF_SEQ_MESSAGE || m->last) {
+    r->rest = 0;
+    r->unbounded = 0;
+  } else {
+    int left = m->first ? r->bound : r->rest;
+    if (m->first) r->unbounded = !r->bound_given || r->bound >= SEQ_FLIT_BOUND_LIMIT;
+    left -= cells_of(m->length);
+    r->rest = left > 0 ? left : 0;
+  }
+  if (m->first) r->bound_given = 0;
+}
+
+void hfh_ref_seq_packet_bound(int port, int flits) {
+  if (port < 0 || port >= HFH_REF_PORTS) return;
+  seq_rests[port].bound = flits;
+  seq_rests[port].bound_given = 1;
+}
+
 static long long committed_cells(void) {
   long long total = 0;
   for (int ch = 0; ch < seq_channel_count; ch++) {
@@ -327,14 +358,21 @@ static long long committed_cells(void) {
   return total;
 }
 
-/* a second copy gets cells only within the cap, so the reservation stays with the first copy */
+/* A second copy is granted where its cells and the rest of the other port's packet would be, and
+   takes its own cells. */
 static int quota_take(seq_channel *c, seq_msg *m, int second) {
   int cells = cells_of(m->length);
+  long long asked = cells;
   long long used = c->cells;
   long long floor = used > c->reserve ? used : c->reserve;
-  long long limit = second ? (long long)c->cap : (long long)c->reserve + c->cap;
-  if (used + cells > limit) return 0;
-  if (used + cells > c->reserve && committed_cells() + (used + cells - floor) > seq_total_cells)
+  long long limit = (long long)c->reserve + c->cap;
+  if (second) {
+    const seq_rest *other = &seq_rests[m->port ^ 1];
+    if (other->unbounded) return 0;
+    asked += other->rest;
+  }
+  if (used + asked > limit) return 0;
+  if (used + asked > c->reserve && committed_cells() + (used + asked - floor) > seq_total_cells)
     return 0;
   c->cells += cells;
   m->cells = cells;
@@ -1202,6 +1240,7 @@ void hfh_ref_seq_reset(int channels, int cells) {
     memset(&seq_runs[p], 0, sizeof(seq_runs[p]));
   }
   memset(seq_packets, 0, sizeof(seq_packets));
+  memset(seq_rests, 0, sizeof(seq_rests));
   memset(seq_profiles, 0, sizeof(seq_profiles));
   seq_channel_count = channels > HFH_REF_SEQ_CHANNELS ? HFH_REF_SEQ_CHANNELS : channels;
   seq_total_cells = cells;
@@ -1301,6 +1340,7 @@ void hfh_ref_seq_message(int channel, int port, int line, int kind, long long po
   m.timestamp = (uint64_t)timestamp;
   m.arrival = (uint64_t)arrival;
   m.tag = (uint64_t)tag;
+  if (port < HFH_REF_RECOVERY_PORT) rest_follow(port, &m);
 
   /* line health counts every packet in every mode */
   if (line == HFH_REF_SEQ_LINE_A || line == HFH_REF_SEQ_LINE_B) {
