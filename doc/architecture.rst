@@ -134,7 +134,7 @@ hfh_recov     frame_desc_ready_o                    desc_ready_i of frame 4     
 hfh_seq       recovery_desc_ready_o,                hfh_recov lane_desc_ready_i, seq_cmd_ready_i  2,000       the lane buffers and command queue of
               recov_cmd_ready_o                                                                               hfh_recov
 hfh_seq       gap_event_ready_o                     hfh_gap gap_event_ready_i                     2,000       the event output of hfh_gap
-hfh_seq       quota_o (channel, op, cells)          hfh_buf quota_i                               400         the select and compares of the answer
+hfh_seq       quota_o (channel, op, cells, rest)    hfh_buf quota_i                               400         the select and compares of the answer
 hfh_seq       quota_valid_o                         hfh_buf quota_valid_i                         1,650       the grant and the compares of lane 1
 hfh_seq       quota_second_o                        hfh_buf quota_second_i                        1,650       the choice between the count checks
 hfh_buf       quota_grant_o                         hfh_seq quota_grant_i                         2,325       800 ps for hfh_seq, setup included
@@ -580,10 +580,18 @@ A port's hold is a second copy of the interface specification (Provisional messa
 message would be provisional and the other port's open run of the channel and session id contains
 its position. That covers a message that would open a run or be held at once at the tail, as above,
 and one that continues its port's run, except a run of a packet inside a gap. hfh_seq_judge raises
-quota_second_o with such a request, and hfh_buf then grants it only within the cap (`hfh_buf`_).
-The containment is computed from the other port's run beside the decision to hold, in each branch
-of that decision, so the flag is low whenever no hold is asked and the compare adds only its last
-gate.
+quota_second_o with such a request, and hfh_buf then checks it together with the rest of the
+other port's packet (`hfh_buf`_). The containment is computed from the other port's run beside the
+decision to hold, in each branch of that decision, so the flag is low whenever no hold is asked and
+the compare adds only its last gate.
+
+Stage C keeps, for each port of the lane, the rest of the port's packet in progress in flops. A
+port's message descriptor with first_in_packet sets it to packet_flits less the message's cells,
+each later message of the packet subtracts its cells (at least 0), and a heartbeat, an aborted
+descriptor or a packet's last message clears it. A packet_flits of 255 is saturated, and the rest
+is then marked unbounded until the packet ends. Every quota request carries the other port's rest
+in quota_o.rest and quota_o.rest_unbounded, read from those flops, so the fields are ready with the
+channel and cells.
 
 Packet close
 ~~~~~~~~~~~~
@@ -929,8 +937,8 @@ hold_o            out  hfh_hold_t                               flits of held it
 gap_cmd_o         out  hfh_gap_cmd_t                            commit, drain, discard, timer (gap_cmd_valid_o, gap_cmd_ready_i)
 gap_event_i       in   hfh_gap_event_t                          timer expiry or drain report (gap_event_valid_i, gap_event_ready_o)
 drain_flit_i      in   hfh_flit_t                               drained items (drain_valid_i, drain_ready_o), free output cycle
-quota_o           out  hfh_quota_req_t                          channel and cells (quota_valid_o)
-quota_second_o    out  logic                                    the hold is a second copy, granted only within the cap (quota_valid_o)
+quota_o           out  hfh_quota_req_t                          channel, cells and the rest of the other port's packet (quota_valid_o)
+quota_second_o    out  logic                                    the hold is a second copy, checked with the rest (quota_valid_o)
 quota_grant_i     in   logic                                    answer in the same cycle
 recov_event_o     out  hfh_recov_event_t                        pending, closed, cancel, range, commit (recov_event_valid_o), no ready
 recov_cmd_i       in   hfh_recov_cmd_t                          query, lost, snapshot wait (recov_cmd_valid_i, recov_cmd_ready_o)
@@ -1207,13 +1215,13 @@ nearly all free cells, because a lane's choice made a cycle ahead prefers the sh
 
 The quota unit keeps, per channel, the use u, the effective reserve r and cap k and the targets of
 the last QUOTA_COMMIT, and beside them in flops the reserve room max(r - u, 0), the cap room r + k -
-u, the second room max(k - u, 0) and the share max(u, r). The committed count C is the sum of the
+u and the share max(u, r). The committed count C is the sum of the
 shares and the free pool F is CFG.num_cells - C. Events are applied one cycle after they occur, from
 pending registers. The change of C that they make is registered on its own and added to the C and F
 registers in the following cycle, and the C and F in use are those registers corrected by the
 registered change, so the final adder is off the update path. The answer in the cycle of a request
 is a select of registered values by the channel and the compares of cap, reserve, pool and supply.
-The channel, op and cells fields of quota_i drive the select and the compares, and quota_valid_i,
+The channel, op, cells and rest fields of quota_i drive the select and the compares, and quota_valid_i,
 which hfh_seq decides late in its cycle, only gates the grant and chooses between the two pool
 compares and the two supply compares of lane 1 (with and without lane 0's cells). quota_second_i
 arrives with quota_valid_i and only chooses between the count checks of a first and a second copy,
@@ -1224,8 +1232,10 @@ lowering keeps.
 
 A hold of n cells passes the count check when n is at most the channel's cap room and either n is at
 most its reserve room or n + P + A is at most the reserve room plus F. A second copy
-(quota_second_i) passes it when n is at most the second room instead of the cap room, with the same
-reserve and pool terms, so its cells lie within k. P is the sum of the charges of the previous
+(quota_second_i) passes it when n + rest, with rest from quota_i, passes the same three terms, and
+never while rest_unbounded is set. It is charged and counted as n cells, so the other port's packet
+finds the room that its rest bounds. The sum n + rest is formed from the request fields beside the
+select of the rooms. P is the sum of the charges of the previous
 cycle. A granted hold is charged its cells above the reserve room, and a QUOTA_COMMIT is charged the
 amount by which its reserve target exceeds the current reserve, or the reserve that the settle scan
 leaves when the scan visits that channel in the same cycle. A is the number of cells asked by holds
@@ -1233,8 +1243,8 @@ of lower lanes in the same cycle, counted whether or not they are granted, so la
 for lane 0's answer. When the two lanes ask for the last free cells in one cycle, lane 0 passes the
 count check and lane 1 fails it. Lane 1 is also refused when its cells above its reserve do not fit
 beside lane 0's whole request, even if lane 0 is refused. A lane that asks for the channel of its
-own hold granted in the previous cycle reads the rooms that hold left (reserve room and second room
-less its cells, at least 0, and cap room less its cells) in place of the flops. A cell freed in a
+own hold granted in the previous cycle reads the rooms that hold left (reserve room less its cells,
+at least 0, and cap room less its cells) in place of the flops. A cell freed in a
 cycle counts from the second cycle after the free, and a commit applies to holds from the second
 cycle after the commit. A QUOTA_COMMIT is always granted.
 
@@ -1283,8 +1293,8 @@ cell_read_cell_i   in   logic [CellW-1:0] [CFG.num_lanes]     cell to read (cell
 cell_link_o        out  logic [CellW-1:0] [CFG.num_lanes]     link, one cycle after the read
 cell_data_o        out  hfh_cell_t [CFG.num_lanes]            cell data and descriptor (cell_data_valid_o), two cycles after the read
 cell_free_i        in   hfh_cell_free_t [CFG.num_lanes]       cell and its channel (cell_free_valid_i), no ready
-quota_i            in   hfh_quota_req_t [CFG.num_lanes]       channel and cells (quota_valid_i)
-quota_second_i     in   logic [CFG.num_lanes]                 the hold is a second copy, checked against the cap alone (quota_valid_i)
+quota_i            in   hfh_quota_req_t [CFG.num_lanes]       channel, cells and rest (quota_valid_i)
+quota_second_i     in   logic [CFG.num_lanes]                 the hold is a second copy, checked with its rest (quota_valid_i)
 quota_grant_o      out  logic [CFG.num_lanes]                 grant, same cycle
 channel_cfg_i      in   hfh_channel_cfg_t [CFG.num_channels]  reserve_cells and cap_cells
 committed_cells_o  out  logic [CellW:0]                       committed count C, from the second cycle after the events that change it

@@ -133,7 +133,7 @@ Targets not met and open design points:
 - Whole-block synthesis: `make synth` at full size has not finished in four attempts. The furthest, on this tree's predecessor, reached the optimization loop of the fine synthesis (synth -run fine:, after the large modules were kept as their own netlist modules) in 156 minutes at 6.7 GB, and was stopped to free the machine for the CI run. The earlier attempts stopped before cell mapping, once for lack of memory at 6.3 GB after 61 minutes. At the pnr size the whole block synthesized in 82 minutes at 4.1 GB (make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f): 1,794,217 cells, 853 of them RAM macros, 426,062 um2. Its timing before placement fails by up to 150 ns, on paths from the reset synchronizer and from m_axi_i, whose nets drive tens of thousands of pins without the buffering that placement adds, so that figure says nothing of the logic depth. 96,737 endpoints fail.
 - Area: hfh_regs takes 188,775 cells before placement at full size (make synth-unit), down from 213,300: hfh_regs_channel 88,570, hfh_regs_stats 41,664, hfh_regs_global 29,936, hfh_regs_port 9,337 and 17,369 in the 17 RAM wrappers. About 60,000 of them hold the committed channel settings in flops at 4 cells a bit. doc/architecture.rst (hfh_regs) gives the plan field by field: the urgent kinds (32,768 cells) would move to a RAM copy in each hfh_fanout lane, and the arbitration mode, gap window and line timeout (8,704 cells) would travel with the commit to hfh_seq, which changes the ports of those units and is not built. The counter banks keep their view copies, because every statistics source can count in every cycle, so a read scheduled into idle cycles would have no bound.
 - Packet sequencing, packets held in part inside a gap (found by reasoning, not tested, each a difference between hfh_seq and the sequencing model): a copy of a packet inside a gap is held in hfh_seq as a provisional run until it closes, so when E reaches the packet while one line's copy is still arriving, the other line's or line R's copy of the same packet is delivered at E and the arriving copy's messages become duplicates, where the interface specification holds the arriving messages as they come and delivers them first. A line R message of another channel ends a recovery run that opened inside a gap without keeping its messages, uncounted, where the model keeps them. A packet inside a gap holds at most 512 messages in hfh_seq, which refuses the rest, and the model has no such limit.
-- Two copies of one position: both lines hold their copies of a position provisionally, so that one line's copy stands when the other's packet is aborted, and the copy that holds a position second takes cells only within the channel's cap (interface specification, Provisional messages and Reorder buffer). With no cap the second copy is never held, so a cut first copy then leaves its positions to a later packet or to recovery. A second copy refused at the cap while the channel already holds cells, and a second copy that continues its own packet and is refused, which refuses the rest of its packet and counts it in REFUSED, are built and modelled but not exercised by a test (every test that asks for a second copy has it granted, or has a cap of 0). When the leading line changes inside a packet, both runs hold the positions after the change until the first closes, and above H the later run's close can open and count a gap that the earlier run fills (found by reasoning under the earlier rule and not checked again).
+- Two copies of one position: both lines hold their copies of a position provisionally, so that one line's copy stands when the other's packet is aborted, and the copy that holds a position second is held only where the channel could also hold the rest of the other port's packet, as the packet's flit bound gives it (interface specification, Provisional messages and Reorder buffer). The flit bound counts one flit for every message on top of the payload's flits, so for messages under 64 bytes it is up to about twice the cells that the packet takes, and a second copy is then refused where the reservation would hold both copies but not the copy beside the bound. A cut first copy leaves such refused positions to a later packet or to recovery, and a packet whose bound is 255 flits or more never has its second copy held. When the leading line changes inside a packet, both runs hold the positions after the change until the first closes, and above H the later run's close can open and count a gap that the earlier run fills (found by reasoning under an earlier rule and not checked again).
 - Session change during a snapshot (found by reading, not tested): hfh_seq keeps its snapshot flag set from SNAP_BEGIN to SNAP_END, and the session change does not clear it, so after a snapshot abandoned by a session change a later SNAP_BEGIN of the new session would be dropped uncounted, and a SNAP_END arriving during step 1 of the change is still delivered.
 - The recovery model (dv/model/recovery.m) opens a new gap above a tail gap in its SNAPSHOT state, where hfh_seq extends any tail gap that is not lost (found by reading). The sequencing model takes a synchronizing heartbeat as optional, because hfh_seq judges it again after a message of the other port may have moved E. The expected records of the snapshot cut and packet-close cases of seq_judge are written from the specification, because the model has no snapshots and holds a packet inside a gap message by message.
 - hfh_recov: a message longer than about 540 bytes, or a channel with packet sequencing, needs retries of at least 1, because only the full-chunk retry carries it. An empty LAST frame falls back to the request timeout when frame 4 cuts a packet before its first descriptor or a request has 31 packets in flight. Requests are picked by context index, so a large request waiting for 88 units can be passed by smaller ones. A close frees its context without comparing its range, which is safe because the snapshot cut no longer reports a slot closed twice (close_frees_its_slot_a covers the closes of hfh_seq_control, not those of hfh_seq_piece). The lost-range confirmation assumes that hfh_seq handles a lane's commands in order, and it cannot tell a dropped RECOV_LOST from a gap that shrank after its lost mark, because the RECOV_RANGE answer does not carry the gap's lost state, so such a gap is asked for again with its retries restored and its GAP record names a shorter range (found by reading). The fix needs hfh_seq to report the lost state in its range answer, which is not built.
