@@ -212,7 +212,7 @@ module hfh_seq_judge
 
   // The quota request is decided apart from the grant, so that the request does not depend
   // on the answer of hfh_buf in the same cycle. A provisional hold whose position the other
-  // port's run contains is a second copy, which hfh_buf grants only within the cap. The compare
+  // port's run contains is a second copy, which hfh_buf checks beside that port's rest. The compare
   // with that run runs beside each branch and gates the flag last.
   always_comb begin
     logic provisional;
