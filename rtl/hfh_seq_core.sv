@@ -109,6 +109,7 @@ module hfh_seq_core
   logic             [PacketFlitsW-1:0] rest_q             [          2];
   logic                                rest_unbounded_q   [          2];
   hfh_quota_req_t                      quota_request;
+  rest_step_t                          rest_step_c_q;
 
   // classify outputs
   chan_state_t                         next_state;
@@ -311,7 +312,8 @@ module hfh_seq_core
 
   // A second copy leaves room for what the other port's packet may still take, which the flit
   // bound of its first message less the cells of its messages so far limits. A saturated bound
-  // gives no limit. The rest is kept in flops, so the request reads it without waiting.
+  // gives no limit. The rest is kept in flops, so the request reads it without waiting, and its
+  // step is prepared in stage R to keep the load on the stage C event register down.
   always_comb begin
     quota_o                = quota_request;
     quota_o.rest           = rest_q[other_c[0]];
@@ -320,26 +322,37 @@ module hfh_seq_core
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rest_step_c_q <= '0;
+    end else begin
+      rest_step_c_q.update <= valid_r_q && event_r_q.kind == EV_MESSAGE
+          && event_r_q.source != SourceRecovery && event_r_q.source != SourceLane;
+      rest_step_c_q.port <= event_r_q.source[0];
+      rest_step_c_q.ends <= event_r_q.message.kind != KIND_MESSAGE || event_r_q.message.aborted
+          || event_r_q.message.last_in_packet;
+      rest_step_c_q.first <= event_r_q.message.first_in_packet;
+      rest_step_c_q.bound <= event_r_q.message.packet_flits;
+      rest_step_c_q.cells <= message_cells(event_r_q.message.length);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       for (int unsigned p = 0; p < 2; p++) begin
         rest_q[p]           <= '0;
         rest_unbounded_q[p] <= 1'b0;
       end
-    end else if (valid_c_q && port_event && event_c_q.kind == EV_MESSAGE) begin
-      logic           port;
-      logic [CellW:0] cells;
+    end else if (valid_c_q && rest_step_c_q.update) begin
       logic [CellW:0] left;
-      port = event_c_q.source[0];
-      cells = message_cells(event_c_q.message.length);
-      left = event_c_q.message.first_in_packet ? (CellW + 1)'(event_c_q.message.packet_flits)
-                                               : (CellW + 1)'(rest_q[port]);
-      if (event_c_q.message.kind != KIND_MESSAGE || event_c_q.message.aborted
-          || event_c_q.message.last_in_packet) begin
-        rest_q[port]           <= '0;
-        rest_unbounded_q[port] <= 1'b0;
+      left = rest_step_c_q.first ? (CellW + 1)'(rest_step_c_q.bound)
+                                 : (CellW + 1)'(rest_q[rest_step_c_q.port]);
+      if (rest_step_c_q.ends) begin
+        rest_q[rest_step_c_q.port]           <= '0;
+        rest_unbounded_q[rest_step_c_q.port] <= 1'b0;
       end else begin
-        rest_q[port] <= (left > cells) ? PacketFlitsW'(left - cells) : '0;
-        if (event_c_q.message.first_in_packet) begin
-          rest_unbounded_q[port] <= event_c_q.message.packet_flits == '1;
+        rest_q[rest_step_c_q.port] <= (left > rest_step_c_q.cells)
+            ? PacketFlitsW'(left - rest_step_c_q.cells) : '0;
+        if (rest_step_c_q.first) begin
+          rest_unbounded_q[rest_step_c_q.port] <= rest_step_c_q.bound == '1;
         end
       end
     end

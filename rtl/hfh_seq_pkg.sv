@@ -210,6 +210,16 @@ package hfh_seq_pkg;
     hfh_pkg::hfh_line_e            line;
   } run_t;
 
+  // a port message's change to the rest of its packet, prepared a stage ahead
+  typedef struct packed {
+    logic                             update;
+    logic                             port;
+    logic                             ends;
+    logic                             first;
+    logic [hfh_pkg::PacketFlitsW-1:0] bound;
+    logic [hfh_pkg::CellW:0]          cells;
+  } rest_step_t;
+
   // judgment of a message by kind of position, in both sequencing modes
   typedef enum logic [2:0] {
     PACKET_DUP,
