@@ -196,11 +196,14 @@ module tb_buf;
   int force_cells[NumLanes];
   bit force_commit[NumLanes];
   bit force_second[NumLanes];
+  int force_rest[NumLanes];
+  bit force_unbounded[NumLanes];
 
   // what the random traffic reached
   int grants = 0;
   int refused_cap = 0;
   int refused_second = 0;
+  int refused_unbounded = 0;
   int second_grants = 0;
   int refused_total = 0;
   int refused_supply = 0;
@@ -281,11 +284,29 @@ module tb_buf;
       read_wait[l] = 0;
       force_channel[l] = -1;
       force_second[l] = 0;
+      force_rest[l] = 0;
+      force_unbounded[l] = 0;
       for (int k = 0; k < NumChains; k++) begin
         chains[l][k].delete();
         chain_holds[l][k] = 0;
       end
     end
+  endfunction
+
+  // the rest of the other port's packet, mostly near the rooms of a busy channel
+  function automatic int random_rest();
+    int pick = $urandom_range(0, 99);
+    if (pick < 60) return $urandom_range(0, 2 * largest_hold);
+    if (pick < 90) return $urandom_range(0, 64);
+    return $urandom_range(0, 255);
+  endfunction
+
+  // count check of a hold that asks for the given cells, from the rooms the quota answers from
+  function automatic bit count_passes(input int asked, input int reserve_room, input int cap_room,
+                                      input int lower_cells);
+    if (asked > cap_room) return 0;
+    if (asked <= reserve_room) return 1;
+    return asked + pending_charges() + lower_cells <= reserve_room + NumCells - committed;
   endfunction
 
   function automatic int random_channel(input int lane);
@@ -405,6 +426,8 @@ module tb_buf;
     bit hold_asked[NumLanes];
     bit commit_asked[NumLanes];
     bit second_asked[NumLanes];
+    int asked_rest[NumLanes];
+    bit asked_unbounded[NumLanes];
     int asked_channel[NumLanes];
     int asked_cells[NumLanes];
     int new_reserve[NumLanes];
@@ -448,16 +471,20 @@ module tb_buf;
 
     // quota requests
     for (int l = 0; l < NumLanes; l++) begin
-      hold_asked[l]   = 0;
+      hold_asked[l] = 0;
       commit_asked[l] = 0;
       second_asked[l] = 0;
+      asked_rest[l] = 0;
+      asked_unbounded[l] = 0;
       if (force_channel[l] >= 0) begin
         asked_channel[l] = force_channel[l];
         if (force_commit[l]) commit_asked[l] = 1;
         else begin
-          hold_asked[l]   = 1;
-          asked_cells[l]  = force_cells[l];
+          hold_asked[l] = 1;
+          asked_cells[l] = force_cells[l];
           second_asked[l] = force_second[l];
+          asked_rest[l] = force_rest[l];
+          asked_unbounded[l] = force_unbounded[l];
         end
       end else if (commits_on && $urandom_range(0, 99) < commit_percent) begin
         asked_channel[l] = random_channel(l);
@@ -472,12 +499,18 @@ module tb_buf;
         asked_cells[l] = $urandom_range(0, 15) == 0 ? $urandom_range(1, 24) :
             $urandom_range(1, largest_hold);
         second_asked[l] = $urandom_range(0, 99) < second_percent;
+
+        // a hold that is no second copy carries a rest too, which the quota must ignore
+        asked_rest[l] = random_rest();
+        asked_unbounded[l] = $urandom_range(0, 99) < 5;
       end
       if (hold_asked[l] || commit_asked[l]) begin
         quota_valid[l] = 1'b1;
         quota[l].channel = ChannelW'(asked_channel[l]);
         quota[l].op = commit_asked[l] ? QUOTA_COMMIT : QUOTA_HOLD;
         quota[l].cells = hold_asked[l] ? (CellW + 1)'(asked_cells[l]) : '0;
+        quota[l].rest = PacketFlitsW'(asked_rest[l]);
+        quota[l].rest_unbounded = asked_unbounded[l];
         quota_second[l] = second_asked[l];
       end
     end
@@ -564,12 +597,15 @@ module tb_buf;
       for (int l = 0; l < NumLanes; l++)
         if (quota_valid[l])
           $display(
-              "step %0d lane %0d op %0d channel %0d cells %0d cfg %0d/%0d grant %b C %0d model %0d charges %0d use %0d supply %0d",
+              "step %0d lane %0d op %0d channel %0d cells %0d second %b rest %0d unbounded %b cfg %0d/%0d grant %b C %0d model %0d charges %0d use %0d supply %0d",
               step_count,
               l,
               quota[l].op,
               quota[l].channel,
               quota[l].cells,
+              quota_second[l],
+              quota[l].rest,
+              quota[l].rest_unbounded,
               channel_cfg[quota[l].channel].reserve_cells,
               channel_cfg[quota[l].channel].cap_cells,
               quota_grant[l],
@@ -594,22 +630,22 @@ module tb_buf;
         int n = asked_cells[l];
         int reserve_room = larger(reserve_now[c] - use_count[c], 0);
         int cap_room = reserve_now[c] + cap_now[c] - use_count[c];
-        int pool = NumCells - committed;
-        // a second copy takes cells only above the reservation, so u + n must fit in the cap
-        int second_room = larger(cap_now[c] - use_count[c], 0);
+        // A second copy is checked as a hold of its cells and the rest of the other port's
+        // packet, but is charged and counted by its own cells.
+        int asked = second_asked[l] ? n + asked_rest[l] : n;
         if (pending_request[l].valid && !pending_request[l].commit &&
             pending_request[l].channel == c) begin
           reserve_room = larger(reserve_room - pending_request[l].cells, 0);
           cap_room -= pending_request[l].cells;
-          second_room = larger(second_room - pending_request[l].cells, 0);
         end
-        if (second_asked[l] && n > second_room) begin
-          refused_cap++;
-          if (n <= cap_room) refused_second++;
-        end else if (!second_asked[l] && n > cap_room) refused_cap++;
-        else if (n <= reserve_room) count_ok[l] = 1;
-        else if (n + pending_charges() + lower_cells <= reserve_room + pool) count_ok[l] = 1;
-        else refused_total++;
+        if (second_asked[l] && asked_unbounded[l]) refused_unbounded++;
+        else if (count_passes(asked, reserve_room, cap_room, lower_cells)) count_ok[l] = 1;
+        else begin
+          if (asked > cap_room) refused_cap++;
+          else refused_total++;
+          if (second_asked[l] && count_passes(n, reserve_room, cap_room, lower_cells))
+            refused_second++;
+        end
         if (count_ok[l]) charge[l] = larger(n - reserve_room, 0);
         lower_cells += n;
       end
@@ -636,10 +672,12 @@ module tb_buf;
         expect_grant[l] = granted[l];
         if (quota_grant[l] !== granted[l])
           fail($sformatf(
-               "lane %0d hold of %0d cells (second copy %b) for channel %0d: grant %b, model %b (use %0d, reserve %0d, cap %0d, committed %0d, charges %0d, supply %0d, granted last cycle %0d, idle %b%b)",
+               "lane %0d hold of %0d cells (second copy %b, rest %0d, unbounded %b) for channel %0d: grant %b, model %b (use %0d, reserve %0d, cap %0d, committed %0d, charges %0d, supply %0d, granted last cycle %0d, idle %b%b)",
                l,
                asked_cells[l],
                second_asked[l],
+               asked_rest[l],
+               asked_unbounded[l],
                c,
                quota_grant[l],
                granted[l],
@@ -1040,74 +1078,92 @@ module tb_buf;
 
   // one forced hold, answered as expected
   task automatic ask(input int lane, input int channel, input int cells, input bit second,
-                     input bit expected);
+                     input int rest, input bit unbounded, input bit expected);
     force_channel[lane] = channel;
-    force_commit[lane]  = 0;
-    force_cells[lane]   = cells;
-    force_second[lane]  = second;
+    force_commit[lane] = 0;
+    force_cells[lane] = cells;
+    force_second[lane] = second;
+    force_rest[lane] = rest;
+    force_unbounded[lane] = unbounded;
     step();
     force_channel[lane] = -1;
-    force_second[lane]  = 0;
+    force_second[lane] = 0;
+    force_rest[lane] = 0;
+    force_unbounded[lane] = 0;
     if (expect_grant[lane] != int'(expected))
       fail($sformatf(
-           "channel %0d hold of %0d cells (second copy %b) at use %0d: grant %0d, expected %b",
+           "channel %0d hold of %0d cells (second copy %b, rest %0d, unbounded %b) at use %0d: grant %0d, expected %b",
            channel,
            cells,
            second,
+           rest,
+           unbounded,
            use_count[channel],
            expect_grant[lane],
            expected
            ));
   endtask
 
-  // A second copy takes cells only above the reservation (interface specification, Reorder
-  // buffer). With a reserve of 16 and a cap of 4 it is granted while the use stays within 4, and
-  // the first copies still get the whole reservation and the cap. With a cap of 0 a second copy
-  // is never granted.
-  task automatic second_copy(input int channel, input int other);
+  task automatic commit_one(input int channel, input int reserve, input int cap);
+    channel_cfg[channel].reserve_cells = (CellW + 1)'(reserve);
+    channel_cfg[channel].cap_cells = (CellW + 1)'(cap);
+    force_channel[channel%NumLanes] = channel;
+    force_commit[channel%NumLanes] = 1;
+    step();
+    force_channel[channel%NumLanes] = -1;
+    repeat (NumChannels + 2) step();
+  endtask
+
+  // A second copy of k cells is granted where a hold of k + r cells would be, r being the rest
+  // of the other port's packet, and takes k cells (interface specification, Reorder buffer).
+  // Channel 4 of reserve 4 and cap 8 meets the cap room with cells in the pool, then channel 9
+  // of reserve 16 meets its reserve room once channel 14 has committed the rest of the pool. An
+  // unbounded rest refuses a second copy and is ignored for any other hold.
+  task automatic second_copy(input int channel, input int pooled, input int filler);
     int lane = channel % NumLanes;
-    int other_lane = other % NumLanes;
+    int pooled_lane = pooled % NumLanes;
     bit holds_were_on = holds_on;
     bit reads_were_on = reads_on;
     holds_on = 0;
     reads_on = 0;
-    channel_cfg[channel].reserve_cells = 16;
-    channel_cfg[channel].cap_cells = 4;
-    channel_cfg[other].reserve_cells = 8;
-    channel_cfg[other].cap_cells = 0;
-    force_channel[lane] = channel;
-    force_commit[lane] = 1;
-    force_channel[other_lane] = other;
-    force_commit[other_lane] = 1;
-    step();
-    force_channel[lane] = -1;
-    force_channel[other_lane] = -1;
-    repeat (NumChannels + 2) step();
-    if (cap_now[channel] != 4 || reserve_now[other] != 8 || cap_now[other] != 0)
+    commit_one(channel, 4, 8);
+    if (reserve_now[channel] != 4 || cap_now[channel] != 8)
       fail("second copy case settings were not taken");
 
     // the rooms that a hold of the previous cycle left, then the rooms in flops
-    ask(lane, channel, 3, 1, 1);
-    ask(lane, channel, 2, 1, 0);
-    ask(lane, channel, 1, 1, 1);
-    ask(lane, channel, 1, 1, 0);
+    ask(lane, channel, 2, 1, 10, 0, 1);
+    ask(lane, channel, 1, 1, 10, 0, 0);
+    ask(lane, channel, 1, 1, 9, 0, 1);
     repeat (2) step();
-    ask(lane, channel, 1, 1, 0);
-    ask(lane, channel, 12, 0, 1);
-    ask(lane, channel, 1, 1, 0);
+    ask(lane, channel, 1, 1, 9, 0, 0);
+    ask(lane, channel, 1, 1, 8, 0, 1);
+    ask(lane, channel, 1, 1, 0, 1, 0);
+    ask(lane, channel, 1, 0, 255, 1, 1);
     repeat (2) step();
-    ask(lane, channel, 4, 0, 1);
-    ask(lane, channel, 1, 0, 0);
-    if (use_count[channel] != 20) fail("second copy case left the wrong use");
+    ask(lane, channel, 1, 1, 0, 1, 0);
+    ask(lane, channel, 7, 0, 200, 0, 1);
+    ask(lane, channel, 1, 1, 0, 0, 0);
+    repeat (2) step();
+    if (use_count[channel] != 12) fail("second copy case left the wrong use at the cap");
 
-    // cap 0
-    ask(other_lane, other, 1, 1, 0);
+    // no free cells in the pool, so only the reserve room is left
+    commit_one(pooled, 16, 8);
+    commit_one(filler, NumCells - committed, 0);
+    if (reserve_now[pooled] != 16 || committed != NumCells)
+      fail($sformatf("second copy case committed %0d of %0d cells", committed, NumCells));
+    ask(pooled_lane, pooled, 1, 1, 16, 0, 0);
+    ask(pooled_lane, pooled, 1, 1, 15, 0, 1);
+    ask(pooled_lane, pooled, 1, 1, 15, 0, 0);
+    ask(pooled_lane, pooled, 1, 1, 14, 0, 1);
     repeat (2) step();
-    ask(other_lane, other, 1, 1, 0);
-    ask(other_lane, other, 8, 0, 1);
-    ask(other_lane, other, 1, 1, 0);
+    ask(pooled_lane, pooled, 1, 1, 14, 0, 0);
+    ask(pooled_lane, pooled, 2, 1, 12, 0, 1);
     repeat (2) step();
-    ask(other_lane, other, 1, 0, 0);
+    ask(pooled_lane, pooled, 12, 0, 0, 1, 1);
+    ask(pooled_lane, pooled, 1, 0, 0, 0, 0);
+    ask(pooled_lane, pooled, 1, 1, 0, 0, 0);
+    repeat (2) step();
+    if (use_count[pooled] != 16) fail("second copy case left the wrong use at the reserve");
     holds_on = holds_were_on;
     reads_on = reads_were_on;
   endtask
@@ -1161,9 +1217,10 @@ module tb_buf;
     lower_while_busy(7);
     drain_all();
 
-    // second copies within the cap alone
+    // second copies beside the rest of the other port's packet
     commit_all(0, NumCells);
-    second_copy(4, 9);
+    second_copy(4, 9, 14);
+    commit_all(0, NumCells);
     drain_all();
 
     // both lanes writing and reading every cycle
@@ -1290,8 +1347,9 @@ module tb_buf;
     $display(
         "random: %0d grants, %0d refused at reserve plus cap, %0d refused at the total, %0d refused for bank supply, %0d granted with the other lane idle",
         grants, refused_cap, refused_total, refused_supply, idle_grants);
-    $display("random: %0d second copies granted, %0d refused at the cap within reserve plus cap",
-             second_grants, refused_second);
+    $display(
+        "random: %0d second copies granted, %0d refused for the rest alone, %0d refused unbounded",
+        second_grants, refused_second, refused_unbounded);
     $display("random: %0d clipped raises, %0d lowered settings followed the use, %0d shadow writes",
              raises_clipped, lowered_followed, shadow_only);
     $display(
@@ -1299,7 +1357,7 @@ module tb_buf;
         bank_conflicts, read_holdoffs, link_checks, data_checks, longest_wait);
     if (refused_cap == 0 || refused_total == 0 || raises_clipped == 0 || lowered_followed == 0 ||
         bank_conflicts == 0 || read_holdoffs == 0 || joins == 0 || shadow_only == 0 ||
-        second_grants == 0 || refused_second == 0)
+        second_grants == 0 || refused_second == 0 || refused_unbounded == 0)
       fail("random traffic missed a quota, bank or link case");
 
     // both lanes at full rate again, with lane 1 reading lane 0's bank whenever it can

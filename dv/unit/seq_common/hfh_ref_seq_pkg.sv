@@ -82,6 +82,10 @@ package hfh_ref_seq_pkg;
     input longint arrival,
     input longint tag
   );
+  import "DPI-C" function void hfh_ref_seq_packet_bound(
+    input int port,
+    input int flits
+  );
   import "DPI-C" function int hfh_ref_seq_items(input int channel);
   import "DPI-C" function int hfh_ref_seq_item_kind(
     input int channel,

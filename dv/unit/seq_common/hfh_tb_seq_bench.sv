@@ -249,6 +249,17 @@ module hfh_tb_seq_bench
     return 256 + $urandom_range(700);
   endfunction
 
+  // ring queue flits that the channel's profile bounds a packet of these messages by, as hfh_frame
+  // puts them on the packet's first descriptor
+  function automatic int flit_bound(input int channel, input int lengths[]);
+    int payload;
+    int bound;
+    payload = int'(profile[channel_profile[channel]].header_bytes);
+    foreach (lengths[k]) payload += lengths[k];
+    bound = (payload + BeatBytes - 1) / BeatBytes + lengths.size();
+    return bound > 255 ? 255 : bound;
+  endfunction
+
   function automatic longint position_mask(input int channel);
     int bytes;
     bytes = sequence_bytes[channel_profile[channel]];
@@ -282,7 +293,6 @@ module hfh_tb_seq_bench
                                     input int abort_after = -1);
     hfh_message_t desc;
     int when;
-    int flits;
     int lengths[];
     bit packet_mode;
     packet_mode = packet_profile[channel_profile[channel]];
@@ -300,16 +310,14 @@ module hfh_tb_seq_bench
       desc.position = PositionW'(position);
       desc.first_in_packet = 1'b1;
       desc.last_in_packet = 1'b1;
-      desc.packet_flits = 1;
+      desc.packet_flits = PacketFlitsW'(flit_bound(channel, lengths));
       stage(when, port, desc, 0);
       return port_last[port] - phase_base + 1;
     end
     lengths = new[count];
-    flits   = 0;
     foreach (lengths[k]) begin
       if (next_lengths.size() > 0) lengths[k] = next_lengths.pop_front();
       else lengths[k] = length > 0 ? length : random_length();
-      flits += lengths[k] > BeatBytes ? (lengths[k] + BeatBytes - 1) / BeatBytes : 1;
     end
     for (int k = 0; k < count; k++) begin
       if (abort_after >= 0 && k == abort_after) begin
@@ -336,7 +344,7 @@ module hfh_tb_seq_bench
       desc.length = LengthW'(lengths[k]);
       desc.first_in_packet = k == 0;
       desc.last_in_packet = k == count - 1;
-      desc.packet_flits = k == 0 ? PacketFlitsW'(flits > 255 ? 255 : flits) : '0;
+      desc.packet_flits = k == 0 ? PacketFlitsW'(flit_bound(channel, lengths)) : '0;
       stage(when, port, desc, next_tag);
       next_tag++;
     end
@@ -350,6 +358,15 @@ module hfh_tb_seq_bench
                                      input int length = 24);
     hfh_message_t desc;
     int when;
+    int lengths[];
+    int count;
+
+    // the packet on the wire holds every index up to the highest one given
+    count = 0;
+    foreach (indices[k]) if (indices[k] + 1 > count) count = indices[k] + 1;
+    lengths = new[count];
+    foreach (lengths[k]) lengths[k] = length;
+
     when = phase_base + at;
     desc = '0;
     desc.channel = ChannelW'(channel);
@@ -364,7 +381,7 @@ module hfh_tb_seq_bench
       desc.index = IndexW'(indices[k]);
       desc.first_in_packet = k == 0;
       desc.last_in_packet = k == indices.size() - 1;
-      desc.packet_flits = k == 0 ? PacketFlitsW'(indices.size()) : '0;
+      desc.packet_flits = k == 0 ? PacketFlitsW'(flit_bound(channel, lengths)) : '0;
       desc.timestamp = TimeW'(when) * TimeW'(TimeStep);
       stage(when, port, desc, next_tag);
       next_tag++;
@@ -408,6 +425,9 @@ module hfh_tb_seq_bench
       kind = d.aborted ? RefAbort : d.kind == KIND_HEARTBEAT ? RefHeartbeat : RefMessage;
       if (order[k].port == Recovery && !own_channel[int'(d.channel)] && d.kind != KIND_MESSAGE)
         fail($sformatf("channel %0d: the model takes no snapshot descriptor", d.channel));
+      if (!own_channel[int'(d.channel)] && order[k].port != Recovery && d.first_in_packet &&
+          d.kind == KIND_MESSAGE)
+        hfh_ref_seq_packet_bound(order[k].port, int'(d.packet_flits));
       if (!own_channel[int'(d.channel)])
         hfh_ref_seq_message(
             int'(d.channel), order[k].port == Recovery ? RefRecoveryPort : order[k].port,
@@ -535,12 +555,14 @@ module hfh_tb_seq_bench
         $display("%0d drain %s", cycle, describe_item(drain_flit.item));
       if (quota_valid)
         $display(
-            "%0d quota op %0d ch %0d cells %0d second %0d grant %0d",
+            "%0d quota op %0d ch %0d cells %0d second %0d rest %0d unbounded %0d grant %0d",
             cycle,
             quota.op,
             quota.channel,
             quota.cells,
             quota_second,
+            quota.rest,
+            quota.rest_unbounded,
             quota_grant
         );
       for (int k = 0; k < SeqStatPorts; k++)

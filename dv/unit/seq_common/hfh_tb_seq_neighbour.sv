@@ -154,12 +154,29 @@ module hfh_tb_seq_neighbour
     used_cells[h.channel] -= h.cells;
   endfunction
 
-  // quota, answered in the same cycle, a second copy within the cap alone
+  // Quota, answered in the same cycle. A second copy is checked as a hold of its cells and the
+  // rest of the other port's packet, and takes its own cells alone.
+  function automatic bit quota_fits(input int channel, input int asked);
+    int used;
+    int share;
+    int committed_count;
+    used  = used_cells[channel];
+    share = used > reserve_cells[channel] ? used : reserve_cells[channel];
+    if (used + asked > reserve_cells[channel] + cap_cells[channel]) return 1'b0;
+    if (used + asked <= reserve_cells[channel]) return 1'b1;
+    committed_count = 0;
+    for (int ch = 0; ch < Channels; ch++)
+    committed_count += used_cells[ch] > reserve_cells[ch] ? used_cells[ch] : reserve_cells[ch];
+    return committed_count + used + asked - share <= int'(CFG.num_cells);
+  endfunction
+
   always_comb begin
     quota_grant_o = 1'b0;
-    if (quota_valid_i && quota_i.op == QUOTA_HOLD)
-      quota_grant_o = used_cells[quota_i.channel] + int'(quota_i.cells)
-          <= (quota_second_i ? 0 : reserve_cells[quota_i.channel]) + cap_cells[quota_i.channel];
+    if (quota_valid_i && quota_i.op == QUOTA_HOLD) begin
+      if (!quota_second_i) quota_grant_o = quota_fits(int'(quota_i.channel), int'(quota_i.cells));
+      else if (!quota_i.rest_unbounded)
+        quota_grant_o = quota_fits(int'(quota_i.channel), int'(quota_i.cells) + int'(quota_i.rest));
+    end
   end
 
   // drain lists

@@ -389,8 +389,9 @@ module tb_seq_judge #(
 
   // Both lines carry the same three packets of six one-cell messages in the same cycles, and the
   // channel has a reservation of eight cells and no cap. Line A's run holds each packet, and line
-  // B's copies are second copies, which get no cells without a cap, so each is a duplicate and
-  // nothing is refused although two packets need more than eight cells.
+  // B's copies are second copies. Each packet has a flit bound of 9, so with line A's message
+  // judged just before, a copy asks for its cell beside line A's use and rest, 10 cells in all.
+  // Every copy is refused, which makes it a duplicate, and nothing is refused.
   task automatic case_both_lines_provisional();
     localparam int Ch = 40;
     longint tag_a;
@@ -1225,6 +1226,156 @@ module tb_seq_judge #(
     bench.own_counters[Ch][RefGaps] = 1;
   endtask
 
+  // the model's counters of a second-copy case against those worked out from the rule, so that a
+  // case whose model outcome drifted does not pass on the design alone
+  task automatic expect_model(input int ch, input longint messages, input longint dup_a,
+                              input longint dup_b, input longint refused, input longint gaps);
+    longint seen[5];
+    longint want[5];
+    bench.settle();
+    seen = '{
+        hfh_ref_seq_counter(ch, RefMessages),
+        hfh_ref_seq_counter(ch, RefDupA),
+        hfh_ref_seq_counter(ch, RefDupB),
+        hfh_ref_seq_counter(ch, RefRefused),
+        hfh_ref_seq_counter(ch, RefGaps)
+    };
+    want = '{messages, dup_a, dup_b, refused, gaps};
+    if (seen != want)
+      bench.fail($sformatf(
+                 "channel %0d: the model counts MESSAGES, DUP_A, DUP_B, REFUSED, GAPS %p, the rule %p",
+                 ch,
+                 seen,
+                 want
+                 ));
+  endtask
+
+  // Line A's packet 5 to 10 above H has a flit bound of 9 and is cut after four messages, and
+  // line B's whole copy follows two cycles behind, on a channel with the given reservation and no
+  // cap. Until the cut, line B's copy of position 5 + n asks for its cell and line A's rest of
+  // 8 - n cells beside the channel's use, which holds line A's n + 1 messages and the copies of
+  // line B held so far. That is n + 10 cells while every copy is held, and 10 while none is. Line
+  // A's packets 3 to 4 and 5 to 10 then complete the channel.
+  task automatic second_copy_cut(input int ch, input int reserve);
+    bench.commit(ch, 1'b1, 0, RefAb, RefNone, 200, 0, reserve, 0);
+    bench.begin_phase();
+    void'(send(0, 0, ch, LineA, 1, 2));
+    void'(send(2, 1, ch, LineB, 1, 2));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, ch, LineA, 5, 6, 24, 4));
+    void'(send(2, 1, ch, LineB, 5, 6));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, ch, LineA, 3, 2));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, ch, LineA, 5, 6));
+    bench.run_phase();
+  endtask
+
+  // With a reservation of 12 every second copy fits, the last at exactly 12 cells, and line B's
+  // copy of 5 to 10 stands after line A's cut.
+  task automatic case_second_copy_fits();
+    localparam int Ch = 38;
+    if (bench.skipped("second copy fits")) return;
+    $display("case second copy beside the rest of the other packet");
+    second_copy_cut(Ch, 12);
+    expect_model(Ch, 10, 6, 2, 0, 1);
+  endtask
+
+  // With a reservation of 9 line B's first copy asks for 10 cells, although its own cell would
+  // fit. Copies 5 to 7 are duplicates, since line B's packet holds nothing yet, line B's copies
+  // from 8 on follow the cut and stand, and line A's packet 5 to 10 fills 5 to 7.
+  task automatic case_second_copy_refused();
+    localparam int Ch = 39;
+    if (bench.skipped("second copy refused")) return;
+    $display("case second copy refused beside the rest of the other packet");
+    second_copy_cut(Ch, 9);
+    expect_model(Ch, 10, 3, 5, 0, 1);
+  endtask
+
+  // With a reservation of 11 line B's copies of 5 and 6 are held and its copy of 7 asks for 12
+  // cells. It continues line B's run, so it is refused with the rest of the packet, four
+  // messages in REFUSED, and line B's close holds 5 and 6 alone.
+  task automatic case_second_copy_run_refused();
+    localparam int Ch = 42;
+    if (bench.skipped("second copy run refused")) return;
+    $display("case second copy refused inside its own run");
+    second_copy_cut(Ch, 11);
+    expect_model(Ch, 10, 2, 2, 4, 1);
+  endtask
+
+  // Line A's packet 5 to 131 of 64-byte messages has a flit bound of exactly 255 and is cut after
+  // three messages, so line B's copies of 5 and 6 are refused although the channel has room, and
+  // are duplicates. Line B's copies from 7 on follow the cut and stand. On a second channel the
+  // last message is 24 bytes long and the bound is 254, which leaves 253 cells of rest beside
+  // line B's first copy, so every copy is held.
+  task automatic case_second_copy_unbounded();
+    localparam int Ch = 43;
+    localparam int ChBounded = 61;
+    localparam int Count = 127;
+    if (bench.skipped("second copy unbounded")) return;
+    $display("case second copy beside a packet without a bound");
+    enable(Ch, 0, RefAb, 200);
+    enable(ChBounded, 0, RefAb, 200);
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 1, 2));
+    void'(send(40, 0, ChBounded, LineA, 1, 2));
+    bench.run_phase();
+
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 5, Count, 64, 3));
+    void'(send(2, 1, Ch, LineB, 5, Count, 64));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 3, 4));
+    bench.run_phase();
+
+    bench.begin_phase();
+    for (int line = 0; line < 2; line++) begin
+      for (int k = 0; k < Count - 1; k++) bench.next_lengths.push_back(64);
+      bench.next_lengths.push_back(24);
+      void'(send(2 * line, line, ChBounded, line, 5, Count, 64, line == 0 ? 3 : -1));
+    end
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, ChBounded, LineA, 3, 2));
+    bench.run_phase();
+
+    expect_model(Ch, 2 + 4 + Count - 2, 0, 2, 0, 1);
+    expect_model(ChBounded, 2 + 2 + Count, 0, 0, 0, 1);
+  endtask
+
+  // A channel of reservation 2 and cap 11 holds packet 5 to 8 behind gap [3, 4]. Line A's packet
+  // 9 to 14, cut after four messages, and line B's copy two cycles behind follow. Line B's copy
+  // of 9 + n asks for its cell, the 5 + n cells in use and line A's rest of 8 - n cells, 14 in
+  // all against the 13 of reserve and cap, so copies 9 to 11 are duplicates although the cell
+  // alone fits the cap. Line B's copies from 12 on follow the cut and stand.
+  task automatic case_second_copy_cap();
+    localparam int Ch = 62;
+    if (bench.skipped("second copy cap")) return;
+    $display("case second copy refused at the cap");
+    bench.commit(Ch, 1'b1, 0, RefAb, RefNone, 200, 0, 2, 11);
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 1, 2));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 5, 4));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 9, 6, 24, 4));
+    void'(send(2, 1, Ch, LineB, 9, 6));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 3, 2));
+    bench.run_phase();
+    bench.begin_phase();
+    void'(send(0, 0, Ch, LineA, 9, 3));
+    bench.run_phase();
+    expect_model(Ch, 14, 0, 3, 0, 2);
+  endtask
+
   // random A/B feeds with skew, loss and different packet boundaries on both lines
   typedef struct {
     int at;
@@ -1375,6 +1526,11 @@ module tb_seq_judge #(
     case_first_packet_late_start();
     case_new_id_aborted();
     case_quota_other_holds();
+    case_second_copy_fits();
+    case_second_copy_refused();
+    case_second_copy_run_refused();
+    case_second_copy_unbounded();
+    case_second_copy_cap();
     bench.check_all();
 
     bench.beat_stall_percent = 10;
