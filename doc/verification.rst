@@ -166,7 +166,7 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the top-level test
    * - frame
      - every profile field width and byte order, count and no count, message and packet sequencing, heartbeats, session ids, FRAME_SPLIT, FRAME_COUNT and OVERRUN, the aborted descriptor after one or more messages and none before any, rollback of cut messages, stamps, back-to-back frames under the FIFO assertions, frame 4 with line R
    * - seq_judge
-     - one lane against the sequencing model (dv/ref/hfh_ref_seq.c) and a test-only model of hfh_gap, hfh_buf and hfh_recov (dv/unit/seq_common), comparing every lane item, its bytes and the counter increments per channel: first-packet synchronization, cut-through, duplicates of both lines, fills at the bottom, top and middle of gaps and of a whole gap, the fifth-gap refusal, heartbeats at E and above H with the gap lost at window expiry, provisional abort, the 512-message table limit, a long message ahead of a short one on A (design review D4), A and B aligned at one message per cycle and B two cycles behind (D10, and the forwarding counterexample), then three rounds of random A/B feeds with skew, loss, different packet boundaries per line, heartbeats, A_ONLY and B_ONLY, a 4-byte sequence that wraps and packet sequencing, with beat backpressure, drain pauses and command stalls. A line R resend of a packet-sequenced packet E from message 0 after line B delivered part of it is checked against the model. Six directed cases are checked against records and counters that the test writes from the rules of the specification instead of the model: a quota refusal of message 0 of packet E while the channel drains, whose later messages are refused, a provisional packet that the other line delivers in part, whose close drains the rest, a snapshot whose cut closes the head gap and drains the run behind it from q + 1 (the model has no snapshots), a packet-sequenced copy inside a gap that skips an index, whose messages before the skip stand while the gap splits below its packet (the model holds a packet inside a gap message by message), three packets that both lines carry in the same cycles on a channel of eight cells and no cap, where line B's second copies get no cells and are duplicates of line A's runs and nothing is refused, and a first packet on which line B takes the lead at its fourth message, where both lines hold every position, line B's run closes first and synchronizes the channel at position 1, and line A's copies are duplicates at its close. Six more follow the rule that both lines hold a position: line A's copy cut after line B's copy of its positions arrived, above H in message and in packet sequencing, at a channel's start in both and for a new session id, where line B's copy stands, a packet-sequenced channel that starts inside a packet, whose messages start no run and are refused until the next packet synchronizes it, and a second copy refused by the quota while line A's run holds its position, which is a duplicate. Two more follow the rule for the rest of a partly delivered packet E (interface specification, Packet sequencing): an aborted copy of packet E with no later packet, and a heartbeat at E + 1 after line A skipped an index of packet E, each opening [E, E] uncounted in GAPS, lost at window expiry in recovery mode NONE, with the other line's later copy of packet E as duplicates. Seven compare packet-sequenced copies cut inside a gap with the model: cut above the gap's first packet, which splits the gap, cut at a whole gap and cut again by a longer copy, a gap lost over a held part, a held part completed by recovery, a line R run cut by the next packet, a cut that would need a fifth gap, whose messages are refused, and a copy cut under the head gap. One more has a provisional packet's third message refused by the quota, so the packet's held messages are discarded, the rest is refused and line B delivers the packet whole. The first two also run alone as the test seq_packet_rules. Not covered yet: a reset in mid-traffic
+     - one lane against the sequencing model (dv/ref/hfh_ref_seq.c) and a test-only model of hfh_gap, hfh_buf and hfh_recov (dv/unit/seq_common), comparing every lane item, its bytes and the counter increments per channel: first-packet synchronization, cut-through, duplicates of both lines, fills at the bottom, top and middle of gaps and of a whole gap, the fifth-gap refusal, heartbeats at E and above H with the gap lost at window expiry, provisional abort, the 512-message table limit, a long message ahead of a short one on A (design review D4), A and B aligned at one message per cycle and B two cycles behind (D10, and the forwarding counterexample), then three rounds of random A/B feeds with skew, loss, different packet boundaries per line, heartbeats, A_ONLY and B_ONLY, a 4-byte sequence that wraps and packet sequencing, with beat backpressure, drain pauses and command stalls. A line R resend of a packet-sequenced packet E from message 0 after line B delivered part of it is checked against the model. Six directed cases are checked against records and counters that the test writes from the rules of the specification instead of the model: a quota refusal of message 0 of packet E while the channel drains, whose later messages are refused, a provisional packet that the other line delivers in part, whose close drains the rest, a snapshot whose cut closes the head gap and drains the run behind it from q + 1 (the model has no snapshots), a packet-sequenced copy inside a gap that skips an index, whose messages before the skip stand while the gap splits below its packet (the model holds a packet inside a gap message by message), three packets that both lines carry in the same cycles on a channel of eight cells and no cap, where line B's second copies do not fit beside the rest of line A's packet, get no cells and are duplicates of line A's runs and nothing is refused, and a first packet on which line B takes the lead at its fourth message, where both lines hold every position, line B's run closes first and synchronizes the channel at position 1, and line A's copies are duplicates at its close. Six more follow the rule that both lines hold a position: line A's copy cut after line B's copy of its positions arrived, above H in message and in packet sequencing, at a channel's start in both and for a new session id, where line B's copy stands, a packet-sequenced channel that starts inside a packet, whose messages start no run and are refused until the next packet synchronizes it, and a second copy refused by the quota while line A's run holds its position, which is a duplicate. Five more follow the second copy's check beside the rest of the other port's packet (interface specification, Reorder buffer), each against the model: copies that fit a reservation of 12 cells exactly beside the rest, so line B's copy stands when line A is cut, a copy whose own cell fits but not beside the rest, which is a duplicate, a copy refused inside its own run, which refuses the rest of its packet, copies refused while the other packet's flit bound is 255 and granted at 254, and a copy refused at a cap above 0 while the channel already holds cells. Two more follow the rule for the rest of a partly delivered packet E (interface specification, Packet sequencing): an aborted copy of packet E with no later packet, and a heartbeat at E + 1 after line A skipped an index of packet E, each opening [E, E] uncounted in GAPS, lost at window expiry in recovery mode NONE, with the other line's later copy of packet E as duplicates. Seven compare packet-sequenced copies cut inside a gap with the model: cut above the gap's first packet, which splits the gap, cut at a whole gap and cut again by a longer copy, a gap lost over a held part, a held part completed by recovery, a line R run cut by the next packet, a cut that would need a fifth gap, whose messages are refused, and a copy cut under the head gap. One more has a provisional packet's third message refused by the quota, so the packet's held messages are discarded, the rest is refused and line B delivers the packet whole. The first two also run alone as the test seq_packet_rules. Not covered yet: a reset in mid-traffic
    * - seq_order
      - the rounds of seq_judge with the delivery order checker of dv/formal bound into hfh_seq, which asserts that within an epoch the MESSAGE items of a channel leave with rising position (modulo the sequence width) and index
    * - seq_drain_lost_part
@@ -178,7 +178,7 @@ tested by gap and gap_smoke, and hfh_recov by recov_smoke and the top-level test
    * - gap_runs
      - holds with each placement, commits of each piece kind, drains with appends in the cycle the list runs empty, DRAINED positions, the drain pause started, cleared and at its 2,048-cycle limit, timers within 160 cycles of their tick, discards
    * - buf
-     - hfh_buf against a model written from the quota rule of the architecture specification (grants from registered values, the previous cycle's charges and the lower lane's request, events applied a cycle later, the bank supply check with its idle case, the settle scan one channel per cycle, busy or not), comparing every grant, the committed count and the use of every channel in every cycle: the pool filled to the total and the last cell asked by both lanes, a reset with 16,362 cells held and the whole pool handed out again, a raise clipped at the total less the committed count and granted within it, a lowered reservation released by the scan, a reserve and cap lowered on a channel that asks for a cell in every cycle and reached within CFG.num_channels + 1 cycles of the commit with the holds above the new cap refused, both lanes writing and reading every cycle, lane 1 reading only beside a read of lane 0, from lane 0's bank when it can, and six rounds of random holds, commits, joins, reads and frees near the total, with every link and cell checked against what was written and no cell handed out while it is held. The scan's starting channel is not specified, so the test finds it from the first lowering after each reset
+     - hfh_buf against a model written from the quota rule of the architecture specification (grants from registered values, the previous cycle's charges and the lower lane's request, events applied a cycle later, the bank supply check with its idle case, the settle scan one channel per cycle, busy or not), comparing every grant, the committed count and the use of every channel in every cycle: the pool filled to the total and the last cell asked by both lanes, a reset with 16,362 cells held and the whole pool handed out again, a raise clipped at the total less the committed count and granted within it, a lowered reservation released by the scan, a reserve and cap lowered on a channel that asks for a cell in every cycle and reached within CFG.num_channels + 1 cycles of the commit with the holds above the new cap refused, second copies checked with their cells and the rest of the other port's packet at the boundaries of the cap room, of the reserve room with the pool full and through the previous cycle's rooms, and refused with an unbounded rest, both lanes writing and reading every cycle, lane 1 reading only beside a read of lane 0, from lane 0's bank when it can, and six rounds of random holds (a random rest on each, unbounded on 5%), commits, joins, reads and frees near the total, with every link and cell checked against what was written and no cell handed out while it is held. The scan's starting channel is not specified, so the test finds it from the first lowering after each reset
    * - gap
      - hfh_gap over hfh_buf at its ports against a model of the placement rules: a GAP_COMMIT with PLACE_DRAIN, a PLACE_DRAIN hold and a GAP_DRAIN each opening an empty drain list with their position and epoch (epochs 0, 1, 77 and 255), drained fields, data and DRAINED positions, then channel flushes (GAP_DISCARD with all) while the drain lists, runs and provisional runs of three other channels of the lane are long and their holds, PLACE_FREE commits and drains follow the flush at once, checking that nothing of the flushed channel drains beyond the four flits of the output queue and that every channel's use in hfh_buf returns to what the model holds, then snapshot cuts (GAP_DRAIN with skip) of one item up to all but the last, on four channels of each lane at once behind a slow output, and in packet sequencing by whole packets with a run that starts inside a packet, checking that exactly the items from the cut drain with their positions and packet flags, that the skipped cells are freed and that the DRAINED report names the run's last position, index and packet end. The flush and commit cases also hold and commit runs of the recovery input beside the two port runs
    * - recov_contexts
