@@ -1274,6 +1274,27 @@ static void tick_until(long long cycle) {
   }
 }
 
+/*
+ * flit bound of a MAC frame's packet (interface specification, Ring queues), from the UDP length
+ * and the count field, or without one from the smallest message the length field allows
+ */
+static int flit_bound(const struct top_frame *f) {
+  const struct top_profile *p = &top.profile[f->profile];
+  const uint8_t *udp = f->bytes + (f->payload_offset - 8);
+  int payload = ((udp[4] << 8) | udp[5]) - 8;
+  int flits = (payload + 63) / 64;
+  int step = 1;
+  if (p->count_bytes > 0) {
+    const uint8_t *field = f->bytes + f->payload_offset + p->count_offset;
+    int count = 0;
+    for (int i = 0; i < p->count_bytes; i++)
+      count = (count << 8) | field[p->count_big_endian ? i : p->count_bytes - 1 - i];
+    return flits + count;
+  }
+  while (2 * step <= p->length_offset + p->length_bytes) step *= 2;
+  return flits + payload / step;
+}
+
 /* judges every arrival reported so far, in arrival order */
 static void process(long long now) {
   qsort(top.event, (size_t)top.events, sizeof(*top.event), event_order);
@@ -1305,6 +1326,8 @@ static void process(long long now) {
       continue;
     }
     m = message_of(e->frame, e->message);
+    if (m->first && e->port < TOP_PORTS && !f->recovery)
+      hfh_ref_seq_packet_bound(e->port, flit_bound(f));
     hfh_ref_seq_message(channel, e->port, f->line, m->kind, (long long)m->position, m->index,
                         m->length, m->first, m->last, (long long)session_low, session_high,
                         (long long)f->sof_time, e->cycle,
