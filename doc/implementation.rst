@@ -236,19 +236,22 @@ slack of the corner, where a negative value is a failure.
 =============  ==============================  =========  =========  ===========  ============================
 Unit           Run                             Cells      Area um2   WC setup ps  Other
 =============  ==============================  =========  =========  ===========  ============================
+hfh (full)     make synth                      2,713,598  1,158,940  -389,434     unbuffered reset and input
+                                                                                  nets before placement, 57 min
 hfh (pnr)      make synth-unit UNIT=hfh        1,794,217  426,062    -150,152     unbuffered reset and input
                SYNTH_FILELIST=rtl/hfh_pnr.f                                       nets before placement, 82 min
 hfh_regs       make synth-unit (full)          188,775               +650
-hfh_seq        make synth-unit (pnr)           217,170               -2,227       the quota request to quota_valid_o
-hfh_buf        make synth-unit (pnr)                                 -2,339       the quota answer
+hfh_seq        make synth-unit (pnr)           217,988    32,780     -2,204       the quota request to quota_second_o
+hfh_buf        make synth-unit (pnr)           412,594    81,860     -2,270       the quota answer
 hfh_sched      make pnr-unit                   19,293     2,221      +131         WC hold +27, BC setup +891,
                                                                                   BC hold +23, 0 DRC
 hfh_rx_parse   make pnr-unit                   20,145     3,678      +1,005       WC hold +52, BC setup +1,132,
                                                                                   BC hold +9, 0 DRC, 4 macros
 =============  ==============================  =========  =========  ===========  ============================
 
-The hfh_sched and hfh_rx_parse rows were measured with the constraints of `Constraints`_ as they
-stand. The README gives the timing of every unit before placement at the pnr size.
+The hfh (full) row was measured on the tree before the second-copy check of hfh_seq and hfh_buf,
+and a run on this tree was stopped for lack of memory. The hfh_sched and hfh_rx_parse rows were
+measured with the constraints of `Constraints`_ as they stand. The README gives the timing of every unit before placement at the pnr size.
 
 The other units have no layout row. Before placement at the pnr size they hold hfh_frame 56,029
 cells, hfh_gap 84,302, hfh_fanout 89,514, hfh_regs 96,182, hfh_recov 113,446, hfh_ring 151,919,

@@ -393,11 +393,19 @@ cases directly. Their waits are bounded in cycles, so a wait without end fails a
    * - Test
      - Cases
    * - seq_provisional_both_lines
-     - one AB channel with RESERVE_CELLS 64 and CAP_CELLS 0, GAP_WINDOW 2 ticks at TICK_PERIOD 256, and six packets of sixty 24- to 64-byte messages sent on ports 0 and 1 from the same cycle at line rate, 1,500 cycles apart. Positions 1 to 360 are delivered once each and in order with no GAP record, REFUSED 0 and LOST 0, first in recovery mode NONE and then in mode REQUEST with an answering server and no request record, because the copy of the line that holds a position second gets cells only above the reservation, so with no cap it is a duplicate
+     - one AB channel with RESERVE_CELLS 64 and CAP_CELLS 0, GAP_WINDOW 2 ticks at TICK_PERIOD 256, and six packets of sixty 24- to 64-byte messages sent on ports 0 and 1 from the same cycle at line rate, 1,500 cycles apart. Positions 1 to 360 are delivered once each and in order with no GAP record, REFUSED 0 and LOST 0, first in recovery mode NONE and then in mode REQUEST with an answering server and no request record, because the copy of the line that holds a position second is held only beside the rest of the other line's packet, which the reservation cannot hold beside packets of sixty messages, so it is a duplicate
    * - seq_cut_copy_other_line
      - one AB channel in message sequencing, GAP_WINDOW 2 ticks at TICK_PERIOD 256: positions 1 to 8 on both lines, 9 to 16 lost on both, 17 to 24 in one packet whose line A frame is five bytes short with tuser on its last beat while line B's whole frame starts four cycles later, then 25 to 32 on both lines. In mode NONE one GAP record [9, 16] is followed by 17 to 24 from line B and 25 to 32, and in mode REQUEST with RETRIES 1 and an answer within 200 cycles only [9, 16] is requested and its 8 messages are recovered, every record and counter compared with the model
    * - seq_cut_copy_channel_start
      - packet sequencing on an unsynchronized AB channel in mode NONE: packet 1 of seven messages cut by FRAME_SPLIT three bytes into its fifth message on line A while line B's whole copy starts four cycles later, then packets 2 and 3 on both lines, where the SESSION record at packet 1 is followed by packet 1 with indexes 0 to 6 from line B and packets 2 and 3 with no GAP record and no drop; then a random run of 150 packets in which line A cuts a quarter of its copies and line B brings every packet whole up to 30 cycles later, every packet delivered whole and once, in order, compared with the model
+   * - seq_second_copy_reserved
+     - one AB channel in message sequencing with RESERVE_CELLS 256 and CAP_CELLS 0, GAP_WINDOW 2 ticks: positions 1 to 8 on both lines, 9 to 16 lost on both, 17 to 24 cut on line A (five bytes short with tuser on its last beat) while line B's whole frame starts four cycles later, then 25 to 32 on both lines. In mode NONE one GAP record [9, 16] is followed by 17 to 24 from line B and 25 to 32 (DUP_B 16, REFUSED 0), and in mode REQUEST with RETRIES 1 and an answer within 200 cycles only [9, 16] is requested and recovered, every record and counter compared with the model
+   * - seq_second_copy_above_cap
+     - the same channel with RESERVE_CELLS 256, CAP_CELLS 16 and GAP_WINDOW 40 ticks: 1 to 8 on both lines, 9 to 16 lost, 17 to 56 in five packets on both lines held behind the gap (CELLS_USED 40), 57 to 64 cut on line A and whole on line B, then 65 to 72. One GAP record [9, 16] (LOST 1) and every other position delivered, 57 to 64 from line B
+   * - seq_second_copy_packet_start
+     - packet sequencing on an unsynchronized AB channel with RESERVE_CELLS 256, CAP_CELLS 0 and a 1 MiB ring: packet 1 of seven messages of 26 to 147 bytes cut by FRAME_SPLIT three bytes into its fifth message on line A while line B's whole copy starts four cycles later, then packets 2 and 3 on both lines. The SESSION record at packet 1 is followed by packet 1 with indexes 0 to 6 from line B and packets 2 and 3
+   * - seq_second_copy_refused
+     - RESERVE_CELLS 24 and CAP_CELLS 0, packets of sixteen one-cell messages on both lines and line A's copy of 33 to 48 cut: with 24-byte messages (flit bound 23) line B's copy of 33 is held and the rest of its packet refused, giving GAP records [17, 32] and [34, 48] and REFUSED 15, and with 64-byte messages (flit bound 33) every second copy is a duplicate, giving GAP [17, 46], DUP_B 46 and LOST 1, each compared with the model
    * - seq_packet_abort_at_e
      - packet sequencing with GAP_WINDOW 1 tick at TICK_PERIOD 256: packets 1 to 3 of two messages on both lines, packet 4 of six messages lost on A and cut by FRAME_SPLIT on B after three messages, then a heartbeat naming packet 5 on each line. In mode REQUEST the request [4, 4] follows the window and the answer completes packet 4 by index (indexes 0 to 2 from B, 3 to 5 from R, DUP_R 3, GAPS 0). In mode NONE one GAP record [4, 4] follows indexes 0 to 2 (LOST 1, GAPS 0). Either outcome must come within 40 ticks of the heartbeats
    * - seq_packet_abort_in_gap
