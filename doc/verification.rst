@@ -874,26 +874,16 @@ Results
 ~~~~~~~
 
 The pnr-size netlist of hfh from make synth-unit UNIT=hfh SYNTH_FILELIST=rtl/hfh_pnr.f holds
-1,795,070 cells, of which 853 are macros, 46,458 are reset flops and 189,746 are flops without
-reset. The x-start check passes on it, run on the cut below. top_smoke did not run on it, so it
-counts as failed and is listed in dv/known_failing.txt as gate-smoke. The Verilator build of top_smoke was stopped after 75 s in Verilator itself,
-at 8.5 GB, above the 6 GB allowed to it. The Icarus compile of the whole netlist for the x-start
-check was killed by the kernel at 7.2 GB when the machine, shared with other jobs, ran out of
-memory, and a second run alone was killed the same way at 8.9 GB while still compiling.
-
-The cut for the x-start check keeps 1,259,890 of the 1,795,070 cells, of which 335 are macros,
-38,109 are reset flops and 114,115 are flops without reset. Its 150 modules were converted to RTLIL
-in 465 s, with at most 0.48 GB each, and the flatten and opt_clean took 7 min 3 s and 4.1 GB. The
-Icarus compile of the cut ran out of the 6 GB allowed to it after 65 s, so the x-start check has
-still not run on the hfh netlist. Two compiles by hand of the same cut also ran out of 6 GB, one
-with every internal name shortened (after 72 s) and one with the flops of
-dv/gate/asap7_seq_verilator.v in place of the library's (after 75 s). The hfh_ring netlist of
-147,158 cells compiled in 1.2 GB, so the cut needs about 10 GB. Run alone with a 16 GB bound,
-the Icarus compile of the cut took 299 s and 9.0 GB, and the check ran in 135 s at 2.9 GB: every
-checked output was 0 or 1 in the last cycle of reset and in the 64 cycles from the fourth after the
-release. The hfh_sched netlist passes the check with the cut, which
-keeps 18,374 of its 18,482 cells. The hfh_ring netlist passed before the cut was added and has not
-been run with it.
+1,821,641 cells on this tree. The x-start check passes on it, run on its cut to the fan-in of the
+checked outputs, which keeps 1,287,544 cells (1,287,189 standard cells and 355 macros). The 156
+modules of the netlist were converted to RTLIL in 211 s with at most 0.49 GB each, and the whole cut
+took 4 min 27 s and 4.2 GB. The Icarus compile of the cut took 250 s and 9.2 GB, and the check ran
+in 86 s at 2.9 GB: every checked output was 0 or 1 in the last cycle of reset and in the 64 cycles
+from the fourth after the release. top_smoke did not run on the netlist, so it counts as failed and
+is listed in dv/known_failing.txt as gate-smoke. Its Verilator build was killed after 105 s in
+Verilator's front end, at 11.5 GB, by a bound of 12 GB. The hfh_sched netlist passes the check with
+the cut, which keeps 18,374 of its 18,482 cells. The hfh_ring netlist passed before the cut was
+added and has not been run with it.
 
 ==========================================================  ==============================  ======
 Run                                                         Make target                     Result
@@ -902,6 +892,6 @@ x-start, hfh_sched netlist at the pnr size (18,482 cells)   gate GATE_UNIT=hfh_s
 x-start, hfh_ring netlist at the pnr size (147,158 cells)   gate GATE_UNIT=hfh_ring         PASS
 top_smoke from rtl/ at the pnr size, ring 3, 23,017 cycles  gate-smoke-rtl                  PASS
 top_smoke from rtl/ at full size, ring 5, 23,017 cycles     gate-smoke-rtl (hfh_full.f)     PASS
-x-start, hfh netlist at the pnr size, cut to 1,259,890      gate                            PASS
+x-start, hfh netlist at the pnr size, cut to 1,287,544      gate                            PASS
 top_smoke, hfh netlist at the pnr size                      gate                            FAIL
 ==========================================================  ==============================  ======
