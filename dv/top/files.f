@@ -8,6 +8,8 @@ dv/tb/hfh_tb_recov.sv
 dv/tb/hfh_tb_recov_lines.sv
 dv/tb/hfh_tb_stage.sv
 dv/tb/hfh_tb_snapshot_cut.sv
+dv/tb/hfh_tb_two_lines.sv
+dv/tb/hfh_tb_cut_copy.sv
 dv/top/tb_top.sv
 dv/ref/hfh_ref_top.c
 dv/ref/hfh_ref_seq.c

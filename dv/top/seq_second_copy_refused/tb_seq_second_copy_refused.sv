@@ -7,7 +7,6 @@ module tb_seq_second_copy_refused;
   localparam int Profile = 2;
   localparam int Ring = 12;
   localparam int UdpBase = 37200;
-  localparam int Tick = 256;
   localparam int Window = 2;
   localparam int LineSpacing = 300;
   localparam int CutLead = 9;
@@ -20,26 +19,20 @@ module tb_seq_second_copy_refused;
   localparam int Short = 52;
   localparam int Long = 53;
 
-  hfh_tb_recov r ();
-  hfh_tb_model_tap tap;
-
-  int length_of[longint];
-
-  always @(posedge h.clk) if (tap != null) tap.cycle = h.cycle;
-
-  function automatic int unsigned group_of(input int channel, input int line);
-    return h.ip($sformatf("239.28.%0d.%0d", line, channel));
-  endfunction
-
-  function automatic string line_name(input int line);
-    return line == LineA ? "A" : line == LineB ? "B" : line == LineR ? "R" : "-";
-  endfunction
+  hfh_tb_two_lines #(
+      .Profile   (Profile),
+      .Ring      (Ring),
+      .UdpBase   (UdpBase),
+      .GroupOctet(28),
+      .Session   (Session),
+      .Window    (Window)
+  ) lines ();
 
   // the reservation in cells, which set_channel cannot give in whole KiB
   task automatic set_up(input int channel);
     int base = h.channel_base(channel);
     for (int line = 0; line < 2; line++)
-      h.map_group(line, group_of(channel, line), UdpBase + channel, channel, line);
+      h.map_group(line, lines.group_of(channel, line), UdpBase + channel, channel, line);
     h.reg_write(base + h.ChannelControl,
                 1 | (Profile << 4) | (h.ArbAb << 8) | (h.RecoverNone << 12));
     h.reg_write(base + h.ChannelGapWindow, Window);
@@ -51,28 +44,6 @@ module tb_seq_second_copy_refused;
     h.commit_channel(channel);
     hfh_top_channel(channel, 1, Profile, h.ArbAb, h.RecoverNone, Window, 0, ReserveCells, 0);
     h.subscribe(Ring, channel, 2, 0);
-  endtask
-
-  task automatic send(input int channel, input int line, input longint first,
-                      input int short_bytes = 0);
-    int frame;
-    hfh_top_session(channel, Session | longint'(channel), 16'h0);
-    hfh_top_build_begin(line, channel, line, Profile, first);
-    for (int i = 0; i < Messages; i++)
-      if (hfh_top_build_message(length_of[first+i]) == 0) fail("message does not fit");
-    if (short_bytes > 0)
-      hfh_top_build_split(Messages - 1, length_of[first+Messages-1] - short_bytes);
-    frame = hfh_top_build_end(group_of(channel, line), UdpBase + channel, 0);
-    h.mac[line].push(frame, 0, short_bytes > 0);
-  endtask
-
-  task automatic send_both(input int channel, input longint first, input int lead,
-                           input int short_bytes = 0);
-    send(channel, h.LineA, first, short_bytes);
-    h.wait_cycles(lead);
-    send(channel, h.LineB, first);
-    h.wait_macs();
-    h.wait_cycles(LineSpacing);
   endtask
 
   // Positions 1 to 16 and 49 to 64 on both lines, 17 to 32 lost on both. Line A's copy of 33 to
@@ -90,55 +61,56 @@ module tb_seq_second_copy_refused;
     int gaps = 0;
     int sessions = 0;
     longint next = 1;
-    logic [31:0] drops;
     string lost = "";
     bit cut_lost = 0;
 
     set_up(channel);
-    length_of.delete();
-    for (longint s = 1; s <= 64; s++) length_of[s] = $urandom_range(shortest, longest);
+    lines.length_of.delete();
+    for (longint s = 1; s <= 64; s++) lines.length_of[s] = $urandom_range(shortest, longest);
     h.wait_cycles(100);
 
-    send_both(channel, 1, LineSpacing);
-    send_both(channel, 33, CutLead, ShortBytes);
-    send_both(channel, 49, LineSpacing);
-    r.wait_idle();
+    lines.send_both(channel, 1, Messages, LineSpacing);
+    lines.send_both(channel, 33, Messages, CutLead, ShortBytes);
+    lines.send_both(channel, 49, Messages, LineSpacing);
+    lines.r.wait_idle();
 
     // records in position order, with GAP records where the model finds the positions lost
-    foreach (tap.seen[i])
-      if (tap.seen[i].channel == channel) begin
-        case (tap.seen[i].kind)
+    foreach (lines.tap.seen[i])
+      if (lines.tap.seen[i].channel == channel) begin
+        case (lines.tap.seen[i].kind)
           KindSession: sessions++;
           KindGap: begin
-            if (tap.seen[i].position != next)
+            if (lines.tap.seen[i].position != next)
               fail($sformatf(
                    "%s: GAP record [%0d, %0d] after position %0d",
                    what,
-                   tap.seen[i].position,
-                   tap.seen[i].last_position,
+                   lines.tap.seen[i].position,
+                   lines.tap.seen[i].last_position,
                    next - 1
                    ));
-            if (tap.seen[i].position <= 48 && tap.seen[i].last_position >= 33) cut_lost = 1;
+            if (lines.tap.seen[i].position <= 48 && lines.tap.seen[i].last_position >= 33)
+              cut_lost = 1;
             lost = {
-              lost, $sformatf(" [%0d, %0d]", tap.seen[i].position, tap.seen[i].last_position)
+              lost,
+              $sformatf(" [%0d, %0d]", lines.tap.seen[i].position, lines.tap.seen[i].last_position)
             };
             gaps++;
-            next = tap.seen[i].last_position + 1;
+            next = lines.tap.seen[i].last_position + 1;
           end
           KindMessage: begin
-            if (tap.seen[i].position != next)
+            if (lines.tap.seen[i].position != next)
               fail($sformatf(
                    "%s: message record at %0d from line %s, expected %0d",
                    what,
-                   tap.seen[i].position,
-                   line_name(
-                       tap.seen[i].line
+                   lines.tap.seen[i].position,
+                   lines.line_name(
+                       lines.tap.seen[i].line
                    ),
                    next
                    ));
             next++;
           end
-          default: fail($sformatf("%s: record of kind %0d", what, tap.seen[i].kind));
+          default: fail($sformatf("%s: record of kind %0d", what, lines.tap.seen[i].kind));
         endcase
       end
     $display("%s: up to position %0d, GAP records%s", what, next - 1, lost);
@@ -159,8 +131,7 @@ module tb_seq_second_copy_refused;
       if (refused != 32'(want_refused))
         fail($sformatf("%s: REFUSED %0d, expected %0d", what, refused, want_refused));
     end
-    h.reg_read(h.ring_base(Ring) + h.RingDrops, drops);
-    if (drops != 0) fail($sformatf("%s: ring %0d DROPS %0d", what, Ring, drops));
+    lines.expect_no_drops(what);
 
     // the model runs up to the current cycle in the record check, so it must come first
     h.check_records(0);
@@ -172,19 +143,7 @@ module tb_seq_second_copy_refused;
 
   initial
     if (h.selected("seq_second_copy_refused")) begin
-      automatic int seed;
-      if (!$value$plusargs("seed=%d", seed)) seed = 1;
-      void'($urandom(seed));
-      h.watchdog_limit = 200_000;
-      r.bring_up(1);
-      tap = new(r.server);
-      h.host.tap = tap;
-      r.server.model = 1;
-      hfh_top_shadow(0);
-
-      h.reg_write(h.GlobalTickPeriod, Tick);
-      hfh_top_tick_period(Tick);
-      h.reg_expect(h.GlobalTickPeriod, Tick, "TICK_PERIOD");
+      lines.start(200_000);
       h.set_profile_mold(Profile);
       h.set_ring(Ring, 16);
       h.enable_ports(4'b0011);
@@ -192,9 +151,7 @@ module tb_seq_second_copy_refused;
       run(Short, 24, 24, " [17, 32] [34, 48]", 15, "24-byte messages");
       run(Long, 64, 64, "", 0, "64-byte messages");
 
-      for (int p = 0; p < 2; p++) h.check_port(p);
-      h.check_ring(Ring);
-      h.finish();
+      lines.finish();
     end
 
 endmodule
