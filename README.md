@@ -147,7 +147,7 @@ Targets not met and open design points:
 - hfh_frame delays a payload beat by 4 to 6 cycles depending on how the payload falls across beats, so first arrival between two copies completing within two cycles of each other is decided inside the block. hfh_frame busy_o, and so COMMIT.PENDING, can stay high across packets while messages under 16 bytes keep its input buffer backed up.
 - The largest record a ring takes is half its size less 32 bytes, and a packet whose flit bound exceeds it is dropped whole, so a 4 KiB ring drops packets of more than 31 flits.
 - The testbench: the stage monitor stamps the arbiter's pick at the port descriptor handshake, takes the hfh_seq verdict and the lane output as one event, infers the fanout queue write from the queue counts, and stamps the hfh_sched choice one cycle late at its registered pop. top_config_change never commits inside one of the channel's own packets. top_reset does not run a MAC reset alone or a recovery source reset alone, because the MAC model cannot cut a frame. recov_close_reuse cannot show that its sweep hit the window between two close reports, which the design no longer has.
-- CI time: `.ci/run` took 26 minutes (1,544 s from lint to mutants) on a fresh clone of this tree, alone on the machine, against the half hour aimed at (30 minutes in a run beside a unit layout, 62 minutes in an earlier run beside layouts on up to ten threads). The shared top-level build with coverage takes most of it beside the unit builds and the mutant copies, and top_fairness (12 minutes), top_recovery and top_isolation each simulate for several minutes after it.
+- CI time: `.ci/run` took 40 minutes (2,381 s from lint to mutants) on a fresh clone of this tree, alone on the machine, against the half hour aimed at; the tree before it took 26 minutes (1,544 s) in the same way. make test with coverage took 1,721 s against 1,241 s, of which the shared top-level build took 1,357 s of wall time (1,899 s of processor time) and the buf unit build 1,099 s beside the other unit builds and the mutant copies, where buf builds in 148 s alone without coverage. Why the builds took that much longer in this run was not traced. The shared top-level build with coverage takes most of the run, and top_fairness (12 minutes), top_recovery and top_isolation each simulate for several minutes after it.
 - Coverage: see the coverage row below. The sequencing cover groups are bound to hfh_seq_judge, and their line R row above H, the commit piece that splits a gap, and the refusal for lack of a fifth slot are not hit. Several cover points repeat a branch condition of the RTL, so they drift when the RTL changes, and make coverage then fails until dv/cover/unhit_bins.txt follows.
 - The protocol models were not run again after this tree's changes to the snapshot cut, the lost-range confirmation, the provisional run of the recovery input and the DRAINED report, so none of these is model-checked.
 
@@ -169,11 +169,11 @@ Every figure below is from seed 1 unless it says otherwise.
 | back-to-back frames at line rate on both lines of a pair | no drop | 240 frames of 1,478 bytes per line with no drop (top_back_to_back) | test |
 | end to end, one port, one channel, one ring | every record as the model predicts | 1,519 records compared byte for byte with two wraps (top_smoke) | test |
 | protocol models | every state explored, no error, within 300 s each | recovery 638,757 states in 134 s, pipeline 631,135 states in 275 s, on a loaded machine, in an earlier run on a tree before this one's sequencing and recovery changes (not run again) | model |
-| formal proofs | every proof passes, bounded ones with their depth | missed: hfh_buf cell pool at 8 cells, 2 banks and 2 channels bounded at depth 7, hfh_ring publish rule at 1 data ring and 8 write slots bounded at depth 12, hfh_fanout positions, GAP ranges and whole packets at 2 channels and 2 rings bounded at depth 9, each passed (4 s, 14 s and 12 s in the last CI run); the hfh_buf link-write queue proof fails with an overflow trace at step 11 of 12 (listed as formal-buf-links); hfh_seq has no proof, and its delivery order checker runs in simulation in seq_order, which passes | formal |
+| formal proofs | every proof passes, bounded ones with their depth | missed: hfh_buf cell pool at 8 cells, 2 banks and 2 channels bounded at depth 7, hfh_ring publish rule at 1 data ring and 8 write slots bounded at depth 12, hfh_fanout positions, GAP ranges and whole packets at 2 channels and 2 rings bounded at depth 9, each passed (5 s, 18 s and 18 s in the last CI run); the hfh_buf link-write queue proof fails with an overflow trace at step 11 of 12 (listed as formal-buf-links); hfh_seq has no proof, and its delivery order checker runs in simulation in seq_order, which passes | formal |
 | mutants killed | 30 of 30, at most two waived | 34 rows for 10 units, all run by make mutants in CI: 30 drawn (M25 retired when its line of hfh_seq_close was rewritten, and M36 drawn for hfh_seq in its place), M32 placed by hand on the forwarding compare of hfh_regs_stats, and M33 to M35 placed by hand to bring back the hfh_sched rows M07 to M09 of the earlier grant-based hfh_sched, whose lines are gone, with the same faults on the lines of today's hfh_sched that do those jobs; 27 killed (M33 and M35 by sched, M24 and M36 by seq_judge), 5 proved equivalent on the current RTL by Yosys equiv_make, equiv_simple and equiv_induct, each proof run by make mutants with its row (M10, M15, M19, M30, M34), and 2 waived with their reasons (M06 argued from the code, M16 proved by a Yosys SAT miter that masks the append fields of hfh_gap_place while append_valid_o is low, which no specification declares); 0 survivors without cover | mutants |
 | line and branch coverage | 90% | met for lines and branches, missed for cover points: 98.5% of lines and 97.2% of branches of rtl/ over every passing test, unit and top; 29 of 144 cover bins never hit, each named with its reason in dv/cover/unhit_bins.txt | coverage |
 | timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed at the pnr size on this tree: hfh_rx_parse +1,098 ps, hfh_frame +196 ps, hfh_gap +15 ps, hfh_fanout +206 ps, hfh_sched +370 ps and hfh_ring +131 ps meet it; hfh_seq -2,204 ps (quota request), hfh_buf -2,270 ps (quota answer), hfh_recov -3,393 ps (response buffer to commit) and hfh_regs -79 ps miss it; every input-to-output path of a unit meets its budget | synth-unit |
 | whole block at full size | synthesized and timed | missed: synthesized and timed on the tree before the second-copy check (b1b6513), 2,713,598 cells and 1,158,940 um2, with setup failing by up to 389 ns before placement on the unbuffered reset net (see Known issues); a run on this tree was killed for lack of memory. At the pnr size the block synthesized in 82 minutes at 4.1 GB with 1,794,217 cells, and its timing before placement fails by up to 150 ns on unbuffered reset and input nets | synth, synth-unit |
 | reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed for make pnr as a whole: hfh_rx_parse met it on this tree's constraints, 20,145 cells and 4 macros, 3,678 um2, every net routed, 0 DRC violations, setup +1,005 ps and hold +52 ps at WC, setup +1,132 ps and hold +9 ps at BC; hfh_sched met it on constraints that are unchanged for it, 19,293 cells, 2,221 um2, 0 DRC violations, setup +131 ps and hold +27 ps at WC, setup +891 ps and hold +23 ps at BC; hfh_frame after global routing setup +59 ps at WC and hold -5 ps at BC at a RAM macro input, not detail-routed (21 GB and more in earlier runs); hfh_gap after global routing setup +0.5 ps at WC and hold -14 ps at BC at a RAM macro input, not detail-routed (23 GB and more in an earlier run); hfh_seq, hfh_buf and hfh_recov not laid out again, each missing setup by over 2 ns before placement; hfh_fanout, hfh_ring and hfh_regs not run again, their constraints and RTL unchanged since the runs that failed or were stopped (see Known issues) | pnr-unit |
 | gate level, pnr-size netlist of the whole block | passes top_smoke, and leaves reset from x with every control output known | missed: the x-start check passes on this tree's netlist cut to the fan-in of every valid, ready and irq output and the AXI4-Lite responses (1,287,544 of 1,821,641 cells kept by Yosys opt_clean), every checked bit 0 or 1 in the last cycle of reset and in the 64 cycles from the fourth after the release; top_smoke did not run on the netlist (its Verilator build was killed at 11.5 GB by a 12 GB bound) | gate |
-| CI run time | half an hour on eight cores | met: 26 minutes (1,544 s) from lint to mutants on a fresh clone with an empty HOME on this machine's 8 cores, of which make test with coverage took 1,241 s, make formal 22 s and make coverage 1 s | .ci/run |
+| CI run time | half an hour on eight cores | missed: 40 minutes (2,381 s) from lint to mutants on a fresh clone with an empty HOME on this machine's 8 cores, of which make test with coverage took 1,721 s, make formal 29 s and make coverage 2 s (26 minutes on the tree before, see Known issues) | .ci/run |
