@@ -236,8 +236,8 @@ slack of the corner, where a negative value is a failure.
 =============  ==============================  =========  =========  ===========  ============================
 Unit           Run                             Cells      Area um2   WC setup ps  Other
 =============  ==============================  =========  =========  ===========  ============================
-hfh (full)     make synth                      2,713,598  1,158,940  -389,434     unbuffered reset and input
-                                                                                  nets before placement, 57 min
+hfh (full)     make synth                      2,701,275  1,157,389  -386,582     unbuffered reset and input
+                                                                                  nets before placement, 73 min
 hfh (pnr)      make synth-unit UNIT=hfh        1,794,217  426,062    -150,152     unbuffered reset and input
                SYNTH_FILELIST=rtl/hfh_pnr.f                                       nets before placement, 82 min
 hfh_regs       make synth-unit (full)          188,775               +650
@@ -249,8 +249,7 @@ hfh_rx_parse   make pnr-unit                   20,145     3,678      +1,005     
                                                                                   BC hold +9, 0 DRC, 4 macros
 =============  ==============================  =========  =========  ===========  ============================
 
-The hfh (full) row was measured on the tree before the second-copy check of hfh_seq and hfh_buf,
-and a run on this tree was stopped for lack of memory. The hfh_sched and hfh_rx_parse rows were
+The hfh_sched and hfh_rx_parse rows were
 measured with the constraints of `Constraints`_ as they stand. The README gives the timing of every unit before placement at the pnr size.
 
 The other units have no layout row. Before placement at the pnr size they hold hfh_frame 56,029
