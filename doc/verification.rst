@@ -880,8 +880,9 @@ modules of the netlist were converted to RTLIL in 211 s with at most 0.49 GB eac
 took 4 min 27 s and 4.2 GB. The Icarus compile of the cut took 250 s and 9.2 GB, and the check ran
 in 86 s at 2.9 GB: every checked output was 0 or 1 in the last cycle of reset and in the 64 cycles
 from the fourth after the release. top_smoke did not run on the netlist, so it counts as failed and
-is listed in dv/known_failing.txt as gate-smoke. Its Verilator build was killed after 105 s in
-Verilator's front end, at 11.5 GB, by a bound of 12 GB. The hfh_sched netlist passes the check with
+is listed in dv/known_failing.txt as gate-smoke. Its Verilator build, run alone on the machine,
+was still in Verilator's front end at 11.7 GB when the build limit of 3,600 s (GATE_BUILD_TIMEOUT)
+ended it. The hfh_sched netlist passes the check with
 the cut, which keeps 18,374 of its 18,482 cells. The hfh_ring netlist passed before the cut was
 added and has not been run with it.
 

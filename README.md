@@ -112,7 +112,7 @@ This tree is not marked as release 1.0. make model has not been run on the seque
 Features not complete:
 
 - Committed channel settings and subscriptions are held in flops in hfh_regs (about 15 kbit at full size) and distributed as arrays, which breaks the rule that an array over 4,096 bits sits behind a RAM wrapper, taken as the sum of a unit's arrays. hfh_recov now keeps its context credit, deadline and retries behind hfh_ram_1r1w, and the fields left in flops take 3,136 bits.
-- `make pnr` lays out each unit at the pnr size on its own (see Build and test), because the block at the pnr size has 1,821,641 cells before placement. At that size eight of the ten units are still above the 40,000 cells of one layout run (before placement: hfh_frame 56,029, hfh_gap 84,302, hfh_fanout 89,514, hfh_regs 96,182, hfh_recov 113,446, hfh_ring 151,919, hfh_seq 218,316 and hfh_buf 410,787), and detailed routing passed 23 GB for hfh_gap's 84,302 cells on this machine of 24 GB, so only the smallest units can be routed here, one at a time. A layout size below the pnr size for those units, or a split into their submodules with port budgets, is not built. The x-start check of `make gate` passes on this tree's whole pnr-size netlist, run in Icarus on its cut to the fan-in of the checked outputs (1,287,544 of 1,821,641 cells, compiled in 250 s at 9.2 GB). top_smoke has not run on the netlist, because the Verilator build of the whole netlist was killed in its front end at 11.5 GB by a 12 GB bound, and it is listed as gate-smoke. top_smoke passes from rtl/ at both sizes (make gate-smoke-rtl).
+- `make pnr` lays out each unit at the pnr size on its own (see Build and test), because the block at the pnr size has 1,821,641 cells before placement. At that size eight of the ten units are still above the 40,000 cells of one layout run (before placement: hfh_frame 56,029, hfh_gap 84,302, hfh_fanout 89,514, hfh_regs 96,182, hfh_recov 113,446, hfh_ring 151,919, hfh_seq 218,316 and hfh_buf 410,787), and detailed routing passed 23 GB for hfh_gap's 84,302 cells on this machine of 24 GB, so only the smallest units can be routed here, one at a time. A layout size below the pnr size for those units, or a split into their submodules with port budgets, is not built. The x-start check of `make gate` passes on this tree's whole pnr-size netlist, run in Icarus on its cut to the fan-in of the checked outputs (1,287,544 of 1,821,641 cells, compiled in 250 s at 9.2 GB). top_smoke has not run on the netlist, because the Verilator build of the whole netlist did not leave Verilator's front end within the 3,600 s build limit of make gate (at 11.7 GB, run alone on the machine), and it is listed as gate-smoke. top_smoke passes from rtl/ at both sizes (make gate-smoke-rtl).
 - make formal proves the hfh_buf cell pool (depth 7), hfh_ring's publish rule (depth 12, which reaches only the first publish after reset, so a ring wrap is out of reach) and hfh_fanout's positions, GAP ranges and whole packets (depth 9), each bounded. hfh_seq has no proof, because a formal top needs its whole neighbourhood and hfh_pkg fixes the sequence width at 64 bits; its delivery order checker runs in seq_order, bound into hfh_seq. The link-write queue proof of hfh_buf fails with a trace: two link writes into one bank in each of eight cycles running overflow the queue of eight, which drains one a cycle, and no rule of the specification bounds how often hfh_gap links into one bank.
 
 Failing tests, listed in dv/known_failing.txt:
@@ -175,5 +175,5 @@ Every figure below is from seed 1 unless it says otherwise.
 | timing at 320 MHz, ASAP7, each unit alone before placement | no negative slack | missed at the pnr size on this tree: hfh_rx_parse +1,098 ps, hfh_frame +196 ps, hfh_gap +15 ps, hfh_fanout +206 ps, hfh_sched +370 ps and hfh_ring +131 ps meet it; hfh_seq -2,204 ps (quota request), hfh_buf -2,270 ps (quota answer), hfh_recov -3,393 ps (response buffer to commit) and hfh_regs -79 ps miss it; every input-to-output path of a unit meets its budget | synth-unit |
 | whole block at full size | synthesized and timed | missed: synthesized and timed, 2,701,275 cells and 1,157,389 um2, with setup failing by up to 387 ns before placement on the unbuffered reset net (see Known issues). At the pnr size the block synthesized in 82 minutes at 4.1 GB with 1,794,217 cells, and its timing before placement fails by up to 150 ns on unbuffered reset and input nets | synth, synth-unit |
 | reduced-size layout, ASAP7, unit by unit at the pnr size | routed, no DRC violation, no negative setup or hold slack at WC and BC | missed for make pnr as a whole: hfh_rx_parse met it on this tree's constraints, 20,145 cells and 4 macros, 3,678 um2, every net routed, 0 DRC violations, setup +1,005 ps and hold +52 ps at WC, setup +1,132 ps and hold +9 ps at BC; hfh_sched met it on constraints that are unchanged for it, 19,293 cells, 2,221 um2, 0 DRC violations, setup +131 ps and hold +27 ps at WC, setup +891 ps and hold +23 ps at BC; hfh_frame after global routing setup +59 ps at WC and hold -5 ps at BC at a RAM macro input, not detail-routed (21 GB and more in earlier runs); hfh_gap after global routing setup +0.5 ps at WC and hold -14 ps at BC at a RAM macro input, not detail-routed (23 GB and more in an earlier run); hfh_seq, hfh_buf and hfh_recov not laid out again, each missing setup by over 2 ns before placement; hfh_fanout, hfh_ring and hfh_regs not run again, their constraints and RTL unchanged since the runs that failed or were stopped (see Known issues) | pnr-unit |
-| gate level, pnr-size netlist of the whole block | passes top_smoke, and leaves reset from x with every control output known | missed: the x-start check passes on this tree's netlist cut to the fan-in of every valid, ready and irq output and the AXI4-Lite responses (1,287,544 of 1,821,641 cells kept by Yosys opt_clean), every checked bit 0 or 1 in the last cycle of reset and in the 64 cycles from the fourth after the release; top_smoke did not run on the netlist (its Verilator build was killed at 11.5 GB by a 12 GB bound) | gate |
+| gate level, pnr-size netlist of the whole block | passes top_smoke, and leaves reset from x with every control output known | missed: the x-start check passes on this tree's netlist cut to the fan-in of every valid, ready and irq output and the AXI4-Lite responses (1,287,544 of 1,821,641 cells kept by Yosys opt_clean), every checked bit 0 or 1 in the last cycle of reset and in the 64 cycles from the fourth after the release; top_smoke did not run on the netlist (its Verilator build was still in Verilator's front end at 11.7 GB when the build limit of 3,600 s ended it) | gate |
 | CI run time | half an hour on eight cores | missed: 40 minutes (2,381 s) from lint to mutants on a fresh clone with an empty HOME on this machine's 8 cores, of which make test with coverage took 1,721 s, make formal 29 s and make coverage 2 s (26 minutes on the tree before, see Known issues) | .ci/run |
