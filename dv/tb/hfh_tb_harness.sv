@@ -17,6 +17,7 @@ module hfh_tb_harness;
   localparam int GroupTarget = 'h18;
   localparam int GroupCommand = 'h1c;
   localparam int GroupStatus = 'h20;
+  localparam int PortDropMacError = 'h5c;
   localparam int PortFrames = 'h80;
   localparam int ChannelControl = 'h00;
   localparam int ChannelGapWindow = 'h04;

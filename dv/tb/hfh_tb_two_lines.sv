@@ -289,9 +289,7 @@ module hfh_tb_two_lines #(
 
   task automatic expect_counter(input int channel, input int offset, input string name,
                                 input longint value, input string what);
-    logic [31:0] seen;
-    h.reg_read(h.channel_base(channel) + offset, seen);
-    if (seen != 32'(value)) fail($sformatf("%s: %s %0d, expected %0d", what, name, seen, value));
+    h.reg_expect(h.channel_base(channel) + offset, 32'(value), {what, ": ", name});
   endtask
 
   // the duplicate, refusal, gap and loss counters, a negative value left unchecked
@@ -314,17 +312,12 @@ module hfh_tb_two_lines #(
   endfunction
 
   task automatic expect_no_drops(input string what);
-    logic [31:0] drops;
-    h.reg_read(h.ring_base(Ring) + h.RingDrops, drops);
-    if (drops != 0) fail($sformatf("%s: ring %0d DROPS %0d", what, Ring, drops));
+    h.reg_expect(h.ring_base(Ring) + h.RingDrops, 0, $sformatf("%s: ring %0d DROPS", what, Ring));
   endtask
 
   // each cut copy is a MAC error of port 0
   task automatic expect_mac_errors(input int count);
-    logic [31:0] mac_errors;
-    h.reg_read(h.port_base(0) + 'h40 + 4 * 7, mac_errors);
-    if (mac_errors != 32'(count))
-      fail($sformatf("port 0 MAC_ERROR %0d, expected %0d", mac_errors, count));
+    h.reg_expect(h.port_base(0) + h.PortDropMacError, 32'(count), "port 0 MAC_ERROR");
   endtask
 
   task automatic finish();

@@ -7,7 +7,6 @@ module tb_seq_corrupted_session_frame;
   localparam int Ring = 7;
   localparam int UdpBase = 36000;
   localparam int Window = 1000;
-  localparam int DropMacError = 'h5c;
 
   // channels, one per case
   localparam int Unsynced = 48;
@@ -36,7 +35,8 @@ module tb_seq_corrupted_session_frame;
       lines.set_up(Synced, 2, 3, h.ArbAb, Window);
       lines.set_up(SingleLine, 2, 3, h.ArbAOnly, Window);
       h.enable_ports(4'b1111);
-      for (int p = 0; p < Ports; p++) h.reg_read(h.port_base(p) + DropMacError, errors_before[p]);
+      for (int p = 0; p < Ports; p++)
+      h.reg_read(h.port_base(p) + h.PortDropMacError, errors_before[p]);
 
       // The first packet of the channel carries a bit error in its session id. Its first
       // messages leave hfh_frame before the MAC flags the frame at its last beat.
@@ -76,11 +76,11 @@ module tb_seq_corrupted_session_frame;
       lines.expect_model(SingleLine, StatLost, "LOST", 0);
 
       // each corrupted frame counted once as a MAC error on its port
-      h.reg_read(h.port_base(0) + DropMacError, errors_after);
+      h.reg_read(h.port_base(0) + h.PortDropMacError, errors_after);
       if (errors_after - errors_before[0] != 1)
         fail($sformatf("port 0 counted %0d MAC errors, expected 1", errors_after - errors_before[0]
              ));
-      h.reg_read(h.port_base(2) + DropMacError, errors_after);
+      h.reg_read(h.port_base(2) + h.PortDropMacError, errors_after);
       if (errors_after - errors_before[2] != 2)
         fail($sformatf("port 2 counted %0d MAC errors, expected 2", errors_after - errors_before[2]
              ));
